@@ -48,7 +48,7 @@ module cps_cfg_sink
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_crd_vc
     for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_crd_cls
-      assign lsink_crd.hdr_ok[vc][cls] = used_q[cls] <= SINK_CNT_W'(SINK_ENTRIES - 2);
+      assign lsink_crd.hdr_avail[vc][cls]  = (used_q[cls] <= SINK_CNT_W'(SINK_ENTRIES - 2)) ? HCRD_W'(1) : '0;
       assign lsink_crd.data_avail[vc][cls] = '1;  // payload beyond one dword is dropped
     end
   end

@@ -32,6 +32,8 @@ package cps_pkg;
   localparam int BEATS_W = $clog2(MAX_TLP_BEATS + 1);
   localparam int LEN_W = 11;  // payload dwords 0 to 1024
   localparam int DCRD_W = 8;  // data credits of one TLP or an availability clip
+  localparam int HCRD_W = 2;  // header credit availability clip
+  localparam int BACKLOG_DW_W = 12;  // dwords accepted for an egress and not yet on its link
   localparam int SLOT_IDX_W = $clog2(SLOT_ENTRIES);
 
   // BUFFER SIZES PER PORT

@@ -7,6 +7,10 @@ lint_off -rule SYMRSVDWORD -file "*rtl/if/*.sv" -match "*abort*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cps_top.sv" -match "*'ptp_time_ns'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cps_top.sv" -match "*'l1_ack'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cps_cand_if.sv" -match "*'stored'*"
+
+// Read by the guard band and the port-up decision once they are connected
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cps_top.sv" -match "*'egress_backlog_dw'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cps_top.sv" -match "*'egress_idle'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/common/cps_pkg.sv" -match "*'SLOT_IDX_W'*"
 
 // The arbiter counts its weights in grants, so no unit reads the answer yet

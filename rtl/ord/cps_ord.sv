@@ -37,9 +37,9 @@ module cps_ord
     logic                                   stored     [NUM_EGRESS] [NUM_CLS];
 
     for (genvar e = 0; e < NUM_EGRESS; e++) begin : g_egress
-      assign hdr_ok[e]     = crd[e].hdr_ok[v];
       assign data_avail[e] = crd[e].data_avail[v];
       for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
+        assign hdr_ok[e][c] = crd[e].hdr_avail[v][c] != '0;
         assign head_valid[e][c] = voq.head_valid[e][v][c];
         assign head_entry[e][c] = voq.head_entry[e][v][c];
         assign head_desc[e][c] = voq.head_desc[e][v][c];

@@ -130,12 +130,12 @@ module cps_tas
   assign weight = WEIGHTS;
 
   // CREDIT CHECK
-  // hdr_ok shows one free header credit, not two, so a queue that shares its link VC and class
+  // Only one free header credit is counted, not two, so a queue that shares its link VC and class
   // with the grant in flight waits a cycle. This also keeps the in-flight candidate from being
   // granted again.
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_pool_vc
     for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_pool_cls
-      assign hdr_free[vc][cls] = crd.hdr_ok[vc][cls] && !(gnt.gnt_valid && gnt.gnt_cls == cls_e'(cls)
+      assign hdr_free[vc][cls] = crd.hdr_avail[vc][cls] != '0 && !(gnt.gnt_valid && gnt.gnt_cls == cls_e'(cls)
           && (gnt.gnt_vc == 1'(vc) || !vc1_en));
     end
   end

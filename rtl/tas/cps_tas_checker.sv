@@ -19,7 +19,7 @@ module cps_tas_checker
   cps_desc_t [NUM_EGRESS-1:0][ NUM_VC-1:0][NUM_CLS-1:0] desc;
   logic      [NUM_EGRESS-1:0][ NUM_VC-1:0][NUM_CLS-1:0] elig_q;
   cps_desc_t [NUM_EGRESS-1:0][ NUM_VC-1:0][NUM_CLS-1:0] desc_q;
-  logic      [    NUM_VC-1:0][NUM_CLS-1:0]              hdr_ok_q;
+  logic      [    NUM_VC-1:0][NUM_CLS-1:0][ HCRD_W-1:0] hdr_avail_q;
   logic      [    NUM_VC-1:0][NUM_CLS-1:0][ DCRD_W-1:0] data_avail_q;
   logic                                                 may_grant_q;
   logic                                                 vc1_en_q;
@@ -44,7 +44,7 @@ module cps_tas_checker
     link_vc1_ready = 1'b0;
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
       for (int cls = 0; cls < NUM_CLS; cls++) begin
-        if (vc1_en && elig[ingress][1][cls] && crd.hdr_ok[1][cls]
+        if (vc1_en && elig[ingress][1][cls] && crd.hdr_avail[1][cls] != '0
             && desc[ingress][1][cls].data_credits <= crd.data_avail[1][cls]
             && !(gnt.gnt_valid && gnt.gnt_vc && gnt.gnt_cls == cls_e'(cls))) begin
           link_vc1_ready = 1'b1;
@@ -56,7 +56,7 @@ module cps_tas_checker
   always_ff @(posedge clk) begin
     elig_q           <= elig;
     desc_q           <= desc;
-    hdr_ok_q         <= crd.hdr_ok;
+    hdr_avail_q      <= crd.hdr_avail;
     data_avail_q     <= crd.data_avail;
     may_grant_q      <= gnt.may_grant;
     vc1_en_q         <= vc1_en;
@@ -81,7 +81,7 @@ module cps_tas_checker
 
   a_grant_credit :
   assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid |->
-      hdr_ok_q[gnt.gnt_vc][gnt.gnt_cls] && gnt.gnt_dcrd <= data_avail_q[gnt.gnt_vc][gnt.gnt_cls]);
+      hdr_avail_q[gnt.gnt_vc][gnt.gnt_cls] != '0 && gnt.gnt_dcrd <= data_avail_q[gnt.gnt_vc][gnt.gnt_cls]);
 
   a_no_regrant :
   assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid && last_valid |->

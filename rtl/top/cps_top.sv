@@ -138,6 +138,10 @@ module cps_top
   cps_credit_if credit[NUM_EGRESS] ();
   cps_hdr_if ur_request[NUM_PORTS] ();
 
+  // EGRESS STATE
+  logic                    egress_idle      [NUM_PORTS];
+  logic [BACKLOG_DW_W-1:0] egress_backlog_dw[NUM_PORTS];
+
   // PORT SLICES
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     cps_rx #(
@@ -193,6 +197,8 @@ module cps_top
         .clk        (clk),
         .rst_n      (pcie_rst_n),
         .link_up    (port_up[port]),
+        .idle       (egress_idle[port]),
+        .backlog_dw (egress_backlog_dw[port]),
         .route      (route),
         .egr        (egress[port]),
         .crd        (credit[port]),

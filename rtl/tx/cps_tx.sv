@@ -8,6 +8,10 @@ module cps_tx
     input logic rst_n,
     input logic link_up,
 
+    // EGRESS STATE
+    output logic                    idle,       // no accepted TLP is unfinished here
+    output logic [BACKLOG_DW_W-1:0] backlog_dw, // dwords accepted and not yet on the link
+
     cps_route_if.user   route,
     cps_egress_if.sink  egr,
     cps_credit_if.owner crd,
@@ -306,6 +310,9 @@ module cps_tx
   end
 
   // CREDITS
+  logic                    pending_none;
+  logic [BACKLOG_DW_W-1:0] pending_dw;
+
   cps_tx_credit #(
       .PENDING_TLPS(PENDING_TLPS)
   ) u_credit (
@@ -320,6 +327,8 @@ module cps_tx
       .tlp_end     (tlp_end),
       .tlp_lost    (tlp_lost),
       .head_charged(head_charged),
+      .pending_none(pending_none),
+      .pending_dw  (pending_dw),
       .fc_ph       (fc_ph),
       .fc_pd       (fc_pd),
       .fc_nph      (fc_nph),
@@ -368,6 +377,28 @@ module cps_tx
       skid_beat <= push_beat;
     end
   end
+
+  // EGRESS STATE
+  logic [BACKLOG_DW_W-1:0] head_moved;  // dwords of the TLP at the egress interface already taken
+  logic [BACKLOG_DW_W-1:0] stage_dw;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      head_moved <= '0;
+    end else if (tlp_end) begin
+      head_moved <= '0;
+    end else if (xfer) begin
+      head_moved <= head_moved + BACKLOG_DW_W'(BEAT_DW);
+    end
+  end
+
+  assign stage_dw = (out_valid ? BACKLOG_DW_W'($countones(
+      out_beat.dwen
+  )) : '0) + (skid_valid ? BACKLOG_DW_W'($countones(
+      skid_beat.dwen
+  )) : '0);
+  assign backlog_dw = pending_dw - head_moved + stage_dw;
+  assign idle = pending_none && !out_valid && !skid_valid;
 
   assign tx_valid = out_valid && !flushing;
   assign tx_data = out_beat.data;

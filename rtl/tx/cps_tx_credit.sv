@@ -20,6 +20,10 @@ module cps_tx_credit
     input  logic tlp_lost,     // the partner will not count it
     output logic head_charged, // the TLP at the egress interface has consumed credits
 
+    // ACCEPTED TLPS NOT YET ENDED
+    output logic                    pending_none,
+    output logic [BACKLOG_DW_W-1:0] pending_dw,    // upper bound of their header and payload dwords
+
     // PARTNER LIMITS
     input logic [NUM_VC-1:0][    FC_HDR_W-1:0] fc_ph,
     input logic [NUM_VC-1:0][   FC_DATA_W-1:0] fc_pd,
@@ -63,6 +67,11 @@ module cps_tx_credit
   logic [      DCRD_W-1:0]                             pending_dcrd    [PENDING_TLPS];
   logic [PENDING_TLPS-1:0]                             pending_charged;
   logic                                                give_back;
+
+  // Upper bound of a TLP's dwords: four header dwords, a digest and the payload in whole credits
+  function automatic logic [BACKLOG_DW_W-1:0] dwords_of(input logic [DCRD_W-1:0] credits);
+    return BACKLOG_DW_W'({credits, 2'b00}) + BACKLOG_DW_W'(5);
+  endfunction
 
   // LIMITS BY CLASS
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_limit
@@ -118,6 +127,17 @@ module cps_tx_credit
     end
   end
 
+  assign pending_none = pending_count == '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_dw <= '0;
+    end else begin
+      pending_dw <= pending_dw + (acc_valid ? dwords_of(acc_dcrd) : '0) -
+          (tlp_end ? dwords_of(pending_dcrd[pending_head]) : '0);
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (acc_valid) begin
       pending_vc[pending_tail]   <= acc_link_vc;
@@ -162,21 +182,25 @@ module cps_tx_credit
   // Computed from the next counter values, so an accept shows from the next cycle on.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      crd.hdr_ok     <= '0;
+      crd.hdr_avail  <= '0;
       crd.data_avail <= '0;
     end else begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
         for (int cls = 0; cls < NUM_CLS; cls++) begin
           logic                 link_vc;
-          logic [ FC_HDR_W-1:0] hdr_after;
+          logic [ FC_HDR_W-1:0] hdr_free;
           logic [FC_DATA_W-1:0] data_free;
           link_vc   = 1'(vc) & vc1_en;
-          hdr_after = hdr_limit[link_vc][cls] - hdr_used_next[link_vc][cls] - FC_HDR_W'(1);
+          hdr_free  = hdr_limit[link_vc][cls] - hdr_used_next[link_vc][cls];
           data_free = data_limit[link_vc][cls] - data_used_next[link_vc][cls];
           if (!link_up || hdr_inf[link_vc][cls]) begin
-            crd.hdr_ok[vc][cls] <= 1'b1;
+            crd.hdr_avail[vc][cls] <= '1;
+          end else if (hdr_free > HDR_HALF) begin
+            crd.hdr_avail[vc][cls] <= '0;
+          end else if (hdr_free > FC_HDR_W'({HCRD_W{1'b1}})) begin
+            crd.hdr_avail[vc][cls] <= '1;
           end else begin
-            crd.hdr_ok[vc][cls] <= hdr_after <= HDR_HALF;
+            crd.hdr_avail[vc][cls] <= HCRD_W'(hdr_free);
           end
           if (!link_up || data_inf[link_vc][cls]) begin
             crd.data_avail[vc][cls] <= '1;

@@ -35,7 +35,11 @@ module tb;
   logic [NUM_VC-1:0][NUM_CLS-1:0][DCRD_W-1:0] crd_data[NUM_EGRESS];
 
   for (genvar e = 0; e < NUM_EGRESS; e++) begin : g_credit
-    assign credit[e].hdr_ok     = crd_hdr[e];
+    for (genvar v = 0; v < NUM_VC; v++) begin : g_vc
+      for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
+        assign credit[e].hdr_avail[v][c] = crd_hdr[e][v][c] ? '1 : '0;
+      end
+    end
     assign credit[e].data_avail = crd_data[e];
   end
 

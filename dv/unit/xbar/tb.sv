@@ -198,7 +198,7 @@ module tb;
   assign route.tc_en = '1;
   assign route.vc1_en = credits ? '1 : '0;
   assign route.fwd_block = '0;
-  assign credit[LOCAL_PORT].hdr_ok = '1;
+  assign credit[LOCAL_PORT].hdr_avail = '1;
   assign credit[LOCAL_PORT].data_avail = '1;
 
   // DEVICE UNDER TEST
@@ -228,13 +228,22 @@ module tb;
   end
 
   logic [NUM_PORTS-1:0] hdr_short;
+  logic tx_idle[NUM_PORTS];
+  logic [BACKLOG_DW_W-1:0] tx_backlog_dw[NUM_PORTS];
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ur
     assign ur_valid[port] = ur_req[port].valid;
     assign ur_hdr[port]   = ur_req[port].hdr;
   end
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_tx
-    assign hdr_short[port] = !(&credit[port].hdr_ok);
+    always_comb begin
+      hdr_short[port] = 1'b0;
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        for (int cls = 0; cls < NUM_CLS; cls++) begin
+          hdr_short[port] |= credit[port].hdr_avail[vc][cls] == '0;
+        end
+      end
+    end
     logic [NUM_VC-1:0][    FC_HDR_W-1:0] fc_ph;
     logic [NUM_VC-1:0][   FC_DATA_W-1:0] fc_pd;
     logic [NUM_VC-1:0][    FC_HDR_W-1:0] fc_nph;
@@ -274,6 +283,8 @@ module tb;
         .clk       (clk),
         .rst_n     (tx_rst_n),
         .link_up   (link_up[port]),
+        .idle      (tx_idle[port]),
+        .backlog_dw(tx_backlog_dw[port]),
         .route     (route),
         .egr       (tx_egr[port]),
         .crd       (credit[port]),
