@@ -28,6 +28,7 @@ rtl/buf/cps_buf.sv
 rtl/ord/cps_ord_vc.sv
 rtl/ord/cps_ord.sv
 rtl/tx/cps_tx_credit.sv
+rtl/tx/cps_tx_buffer.sv
 rtl/tx/cps_tx.sv
 rtl/xbar/cps_xbar_stream.sv
 rtl/xbar/cps_xbar_egress.sv

@@ -8,12 +8,14 @@ package cps_pkg;
   localparam int LINK_WIDTH = 4;
   localparam int SLOT_ENTRIES = 64;
   localparam int CELL_DW = 8;  // two 128-bit beats
+  localparam int EGRESS_BUFFER_BEATS = 128;
 `else
   localparam int NUM_PORTS = 8;
   localparam int BEAT_DW = 8;
   localparam int LINK_WIDTH = 8;
   localparam int SLOT_ENTRIES = 256;
   localparam int CELL_DW = 16;  // two 256-bit beats
+  localparam int EGRESS_BUFFER_BEATS = 64;
 `endif
 
   // FABRIC
@@ -34,6 +36,11 @@ package cps_pkg;
   localparam int DCRD_W = 8;  // data credits of one TLP or an availability clip
   localparam int HCRD_W = 2;  // header credit availability clip
   localparam int BACKLOG_DW_W = 12;  // dwords accepted for an egress and not yet on its link
+
+  // EGRESS BUFFER
+  localparam int EGRESS_BUFFER_TLPS = 16;  // TLPs accepted for an egress and not yet out of its buffer
+  localparam int BEAT_ROOM_W = $clog2(EGRESS_BUFFER_BEATS + 1);
+  localparam int TLP_ROOM_W = $clog2(EGRESS_BUFFER_TLPS + 1);
   localparam int SLOT_IDX_W = $clog2(SLOT_ENTRIES);
 
   // BUFFER SIZES PER PORT

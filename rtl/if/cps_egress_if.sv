@@ -3,19 +3,20 @@ interface cps_egress_if;
   import cps_pkg::*;
 
   // TLP STREAM
-  logic              valid;
-  cps_beat_t         beat;
-  cps_desc_t         desc;      // held for the whole TLP
-  logic              desc_par;
-  logic [PORT_W-1:0] src;       // ingress port of the TLP
-  logic              abort;     // with beat.eop: the TLP must not be delivered; this beat carries no data
-  logic              ready;
+  logic                    valid;
+  cps_beat_t               beat;
+  cps_desc_t               desc;  // held for the whole TLP
+  logic                    desc_par;
+  logic      [ PORT_W-1:0] src;  // ingress port of the TLP
+  logic                    abort;  // with beat.eop: the TLP must not be delivered; this beat carries no data
+  logic                    ready;
 
   // ACCEPTED GRANT, credits to consume
-  logic              acc_valid;
-  logic              acc_vc;    // store VC at the ingress
-  cls_e              acc_cls;
-  logic [DCRD_W-1:0] acc_dcrd;
+  logic                    acc_valid;
+  logic                    acc_vc;  // store VC at the ingress
+  cls_e                    acc_cls;
+  logic      [ DCRD_W-1:0] acc_dcrd;
+  logic      [BEATS_W-1:0] acc_beats;
 
   modport fabric(
       output valid,
@@ -28,7 +29,8 @@ interface cps_egress_if;
       output acc_valid,
       output acc_vc,
       output acc_cls,
-      output acc_dcrd
+      output acc_dcrd,
+      output acc_beats
   );
 
   modport sink(
@@ -42,6 +44,7 @@ interface cps_egress_if;
       input acc_valid,
       input acc_vc,
       input acc_cls,
-      input acc_dcrd
+      input acc_dcrd,
+      input acc_beats
   );
 endinterface

@@ -15,3 +15,6 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/cps_pkg.sv" -match "*'SLOT_IDX_W'*
 
 // The arbiter counts its weights in grants, so no unit reads the answer yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cps_grant_if.sv" -match "*'gnt_acc'*"
+
+// Checkers hold their assertions off until a reset has been seen, from an initial value
+lint_off -rule PROCASSINIT -file "*rtl/*/*_checker.sv" -match "*'reset_seen'*"

@@ -141,6 +141,8 @@ module cps_top
   // EGRESS STATE
   logic                    egress_idle      [NUM_PORTS];
   logic [BACKLOG_DW_W-1:0] egress_backlog_dw[NUM_PORTS];
+  logic [ BEAT_ROOM_W-1:0] egress_beat_room [NUM_PORTS];
+  logic [  TLP_ROOM_W-1:0] egress_tlp_room  [NUM_PORTS];
 
   // PORT SLICES
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -199,6 +201,8 @@ module cps_top
         .link_up    (port_up[port]),
         .idle       (egress_idle[port]),
         .backlog_dw (egress_backlog_dw[port]),
+        .beat_room  (egress_beat_room[port]),
+        .tlp_room   (egress_tlp_room[port]),
         .route      (route),
         .egr        (egress[port]),
         .crd        (credit[port]),
@@ -243,6 +247,8 @@ module cps_top
       .clk          (clk),
       .rst_n        (pcie_rst_n),
       .src_rst_n    (fabric_rst_n),
+      .beat_room    (egress_beat_room),
+      .tlp_room     (egress_tlp_room),
       .gnt          (grant),
       .acc          (accept),
       .strm         (stream),

@@ -1,4 +1,4 @@
-// Egress port: last-hop parity check, EP patch, link credits and the TX stream with its skid buffer.
+// Egress port: egress buffer, last-hop parity check, EP patch, link credits and the TX stream.
 module cps_tx
   import cps_pkg::*;
 #(
@@ -9,8 +9,10 @@ module cps_tx
     input logic link_up,
 
     // EGRESS STATE
-    output logic                    idle,       // no accepted TLP is unfinished here
-    output logic [BACKLOG_DW_W-1:0] backlog_dw, // dwords accepted and not yet on the link
+    output logic                    idle,        // no accepted TLP is unfinished here
+    output logic [BACKLOG_DW_W-1:0] backlog_dw,  // dwords of accepted TLPs not yet on the link
+    output logic [ BEAT_ROOM_W-1:0] beat_room,   // buffer beats no accepted TLP has reserved
+    output logic [  TLP_ROOM_W-1:0] tlp_room,
 
     cps_route_if.user   route,
     cps_egress_if.sink  egr,
@@ -37,9 +39,30 @@ module cps_tx
 );
 
   localparam int EP_BIT = 14;  // of header dword 0, in lane 0 of the sop beat
-  localparam int PENDING_TLPS = 8;  // above the crossbar's egress queue and output register
+  localparam int RECORDS = EGRESS_BUFFER_TLPS;
+  localparam int RECORD_W = $clog2(RECORDS);
+  localparam int RECORD_COUNT_W = $clog2(RECORDS + 1);
 
-  // A beat of the TX stream with the parity that stays beside it
+  // Beat as the buffer holds it
+  typedef struct packed {
+    cps_beat_t beat;
+    logic      aborted;   // abort end beat, carries no data
+    logic      desc_err;
+  } stored_beat_t;
+
+  // TLP in the buffer, written when its sop enters
+  typedef struct packed {
+    logic                    vc;      // link VC of the credits it consumed
+    cls_e                    cls;
+    logic [DCRD_W-1:0]       dcrd;
+    logic [BEATS_W-1:0]      beats;   // from the grant
+    logic                    hdr4;
+    logic                    ep;
+    logic [PORT_W-1:0]       src;
+    logic [BACKLOG_DW_W-1:0] dwords;
+  } record_t;
+
+  // Beat in the TX output register
   typedef struct packed {
     logic [BEAT_W-1:0]  data;
     logic [BEAT_DW-1:0] par;
@@ -47,60 +70,90 @@ module cps_tx
     logic               sop;
     logic               eop;
     logic               nullify;
-    logic               np;       // sop beat of a non-posted request
   } tx_beat_t;
 
-  // EGRESS INTERFACE
-  logic               xfer;
-  logic               head_charged;
-  logic               head_send;
+  // ACCEPTED TLP AT THE EGRESS INTERFACE
+  logic xfer;
+  logic pending_none;
+  logic head_charged;
+  logic head_vc;
+  cls_e head_cls;
+  logic [DCRD_W-1:0] head_dcrd;
+  logic [BEATS_W-1:0] head_beats;
+  logic enter;  // the TLP goes into the buffer
+  logic enter_q;
+  logic push;
+  stored_beat_t push_word;
+  logic tlp_end;
+
+  // SINK OF A TLP THAT DOES NOT ENTER
+  logic [BEAT_DW-1:0] in_lane_err;
+  logic [BEAT_DW-1:0] in_hdr_mask;
+  logic in_desc_err;
+  logic in_hdr_err;
+  logic in_pay0_err;
+  logic in_late_err;
+  logic sink_capture;  // a sunk request waits for its good end
+  logic sink_ur_end;
+  logic sink_ur_issue;
+  logic [127:0] sink_hdr;
+  logic [127:0] sink_sop_hdr;
+  logic [PORT_W-1:0] sink_port;
+
+  // BUFFER AND RECORDS
+  logic head_valid;
+  stored_beat_t head;
+  logic [$clog2(EGRESS_BUFFER_BEATS+1)-1:0] buffer_count;
+  record_t record[RECORDS];
+  logic [RECORDS-1:0] record_charged;
+  logic [RECORDS-1:0] record_aborted;  // its end beat arrived with abort
+  logic [RECORD_W-1:0] record_head;
+  logic [RECORD_W-1:0] record_tail;
+  logic [RECORD_COUNT_W-1:0] record_count;
+  record_t rec;
+  logic rec_charged;
+  logic rec_aborted;
+
+  // LAST-HOP CHECK AT THE BUFFER OUTPUT
   logic [BEAT_DW-1:0] lane_err;
   logic [BEAT_DW-1:0] hdr_mask;
-  logic               desc_err;
-  logic               hdr_err;
-  logic               pay0_err;
-  logic               late_err;
-  logic               ep_patch;
-  logic               beat_lost;
-  logic               tlp_end;
-  logic               tlp_lost;
-  logic               ur_end;  // the beat ends a sunk request that is to be completed with UR
-  logic               ur_issue;
+  logic hdr_err;
+  logic pay0_err;
+  logic late_err;
+  logic drop_start;  // the TLP at the head is dropped whole
+  logic sink_start;  // or sunk
+  logic end_bad;
+  logic discard;
+  logic pop;
+  logic drop_q;  // the rest of the head TLP is discarded
+  logic sink_q;  // the head TLP is sunk
+  logic give_valid;
+  tx_beat_t next_beat;
+  logic next_sink;
+  logic [BEATS_W-1:0] head_popped;  // beats of the head TLP already popped
 
-  // TLP STATE
-  logic               tlp_send;  // the TLP at the egress interface is going out on TX
-  logic               tlp_lost_q;
-  logic               ur_capture;  // a sunk non-posted request waits for its good end
-  logic [      127:0] sink_hdr;
-  logic [ PORT_W-1:0] sink_port;
-  logic               ur_free;
+  // TX OUTPUT REGISTER
+  logic out_valid;
+  tx_beat_t out_beat;
+  logic out_sink;
+  logic out_np;
+  logic [PORT_W-1:0] out_src;
+  logic [BACKLOG_DW_W-1:0] out_dwords;
+  logic out_by_sink;
+  logic out_leave;
+  logic out_free;
+  logic out_capture;  // a request left by sink waits for its good end
+  logic [127:0] out_capture_hdr;
+  logic [PORT_W-1:0] out_capture_port;
+  logic out_ur_want;
+  logic out_ur_issue;
+  logic ur_free;
 
-  // REQUESTS ON THEIR WAY OUT, oldest first
-  localparam int REQS = 2;  // requests with their sop pushed and their end not yet on the link
-  logic     [  REQS-1:0] req_valid;
-  logic     [  REQS-1:0] req_ended;  // its last beat has been pushed
-  logic     [  REQS-1:0] req_good;  // and it was not nullified
-  logic     [     127:0] req_hdr                                                                      [REQS];
-  logic     [PORT_W-1:0] req_port                                                                     [REQS];
-  logic                  req_open;  // the newest one is still coming from the crossbar
-  logic                  req_push;
-  logic                  req_close;
-  logic                  req_pop;
-  logic                  req_ur;
-  logic                  req_handover;
-  logic     [  REQS-1:0] req_valid_next;
-
-  // TX STAGE
-  logic                  push;
-  tx_beat_t              push_beat;
-  tx_beat_t              out_beat;
-  tx_beat_t              skid_beat;
-  logic                  out_valid;
-  logic                  skid_valid;
-  logic                  out_advance;
-  logic                  drain;
-  logic                  stale;  // the stage or the requests hold work from before the link went down
-  logic                  flushing;
+  // RESERVATIONS AND BACKLOG
+  logic [BEAT_ROOM_W-1:0] reserved_beats;
+  logic [TLP_ROOM_W-1:0] reserved_tlps;
+  logic [BEAT_ROOM_W-1:0] released_beats;
+  logic released_tlp;
 
   function automatic logic [127:0] header_of(input logic [127:0] data);
     logic [127:0] header;
@@ -110,211 +163,105 @@ module cps_tx
     return header;
   endfunction
 
-  // LAST-HOP CHECK
-  always_comb begin
+  function automatic logic [BEAT_DW-1:0] header_lanes(input logic hdr4);
+    logic [BEAT_DW-1:0] mask;
     for (int lane = 0; lane < BEAT_DW; lane++) begin
-      lane_err[lane] = egr.beat.dwen[lane] && (egr.beat.par[lane] != ^egr.beat.data[32*lane+:32]);
-      hdr_mask[lane] = (lane < 3) || (lane == 3 && egr.desc.hdr4);
+      mask[lane] = (lane < 3) || (lane == 3 && hdr4);
     end
-  end
+    return mask;
+  endfunction
 
-  assign desc_err = egr.desc_par != ^egr.desc;
-  assign hdr_err = !egr.abort && egr.beat.sop && (desc_err || |(lane_err & hdr_mask));
-  assign pay0_err = !egr.abort && egr.beat.sop && !hdr_err && |(lane_err & ~hdr_mask);
-  assign late_err = !egr.abort && !egr.beat.sop && (desc_err || |lane_err);
-  assign ep_patch = (egr.desc.ep || pay0_err) && !egr.beat.data[EP_BIT];
+  function automatic logic [BEAT_DW-1:0] lane_errors(input logic [BEAT_W-1:0] data, input logic [BEAT_DW-1:0] par,
+                                                     input logic [BEAT_DW-1:0] dwen);
+    logic [BEAT_DW-1:0] errors;
+    for (int lane = 0; lane < BEAT_DW; lane++) begin
+      errors[lane] = dwen[lane] && (par[lane] != ^data[32*lane+:32]);
+    end
+    return errors;
+  endfunction
 
-  // SEND OR SINK
-  // A TLP accepted while the link was down, or from a link that has gone down, is sunk.
-  // Only the beat that hands a request over waits for the UR slot. Holding every beat there would
-  // let a stream blocked at this egress stall the local source's completions, which free the slot.
-  assign head_send = link_up && head_charged;
-  assign ur_free = !ur_req.valid || ur_req.ready;
-  assign ur_end = egr.beat.eop && !egr.abort && !late_err && !hdr_err
-      && (egr.beat.sop ? !head_send && egr.desc.cls == CLS_NP : ur_capture);
-  assign egr.ready = (ur_free || !ur_end) && !skid_valid && (!flushing || (!out_valid && req_valid == '0));
+  // Upper bound of a TLP's dwords before its descriptor is seen
+  function automatic logic [BACKLOG_DW_W-1:0] dwords_bound(input logic [DCRD_W-1:0] credits,
+                                                           input logic [BEATS_W-1:0] beats);
+    logic [BACKLOG_DW_W-1:0] by_credits;
+    logic [BACKLOG_DW_W-1:0] by_beats;
+    by_credits = BACKLOG_DW_W'({credits, 2'b00}) + BACKLOG_DW_W'(5);
+    by_beats   = BACKLOG_DW_W'(beats) * BACKLOG_DW_W'(BEAT_DW);
+    return (by_beats < by_credits) ? by_beats : by_credits;
+  endfunction
+
+  function automatic logic [BACKLOG_DW_W-1:0] dwords_of(input logic [LEN_W-1:0] len_dw, input logic td,
+                                                        input logic hdr4);
+    return BACKLOG_DW_W'(len_dw) + BACKLOG_DW_W'(td) + (hdr4 ? BACKLOG_DW_W'(4) : BACKLOG_DW_W'(3));
+  endfunction
+
+  // INPUT
+  // A TLP enters the buffer only if its credits were consumed and the link is up at its sop.
+  // Every other TLP is sunk here, a good non-posted request with a UR record to the local source.
   assign xfer = egr.valid && egr.ready;
   assign tlp_end = xfer && egr.beat.eop;
+  assign enter = egr.beat.sop ? link_up && head_charged : enter_q;
+  assign push = xfer && enter;
 
   always_comb begin
-    if (egr.beat.sop) begin
-      push      = xfer && head_send && !egr.abort && !hdr_err;
-      beat_lost = !(head_send && !egr.abort && !hdr_err);
-    end else begin
-      push      = xfer && tlp_send && link_up;
-      beat_lost = !tlp_send || !link_up || egr.abort || late_err;
+    push_word.beat     = egr.beat;
+    push_word.aborted  = egr.abort;
+    push_word.desc_err = in_desc_err;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      enter_q <= 1'b0;
+    end else if (xfer && egr.beat.sop) begin
+      enter_q <= enter;
     end
   end
 
-  assign tlp_lost = (tlp_lost_q && !egr.beat.sop) || beat_lost;
+  // Only the beat that hands a request over waits for the UR slot. Holding every beat there would
+  // let a stream blocked at this egress stall the local source's completions, which free the slot.
+  assign egr.ready = enter ? buffer_count != $bits(
+      buffer_count
+  )'(EGRESS_BUFFER_BEATS) : !sink_ur_end || (ur_free && !out_ur_want);
 
+  // SINK CHECK
+  assign in_lane_err = lane_errors(egr.beat.data, egr.beat.par, egr.beat.dwen);
+  assign in_hdr_mask = header_lanes(egr.desc.hdr4);
+  assign in_desc_err = egr.desc_par != ^egr.desc;
+  assign in_hdr_err = !egr.abort && egr.beat.sop && (in_desc_err || |(in_lane_err & in_hdr_mask));
+  assign in_pay0_err = !egr.abort && egr.beat.sop && !in_hdr_err && |(in_lane_err & ~in_hdr_mask);
+  assign in_late_err = !egr.abort && !egr.beat.sop && (in_desc_err || |in_lane_err);
+  assign sink_ur_end = !enter && egr.beat.eop && !egr.abort && !in_hdr_err && !in_late_err
+      && (egr.beat.sop ? egr.desc.cls == CLS_NP : sink_capture);
+  assign sink_ur_issue = xfer && sink_ur_end;
+
+  // A header handed over carries the EP patch, so a poisoned request shows as one
   always_comb begin
-    push_beat.data    = egr.beat.data;
-    push_beat.par     = egr.beat.par;
-    push_beat.dwen    = egr.beat.eop ? egr.beat.dwen : '1;
-    push_beat.sop     = egr.beat.sop;
-    push_beat.eop     = egr.beat.eop;
-    push_beat.nullify = 1'b0;
-    push_beat.np      = egr.desc.cls == CLS_NP;
-    if (!egr.beat.sop && (egr.abort || late_err)) begin
-      // The TLP has started on TX, so it is closed with a nullified end beat that carries no dword
-      push_beat.eop     = 1'b1;
-      push_beat.dwen    = '0;
-      push_beat.nullify = 1'b1;
-    end else if (egr.beat.sop) begin
-      // A poisoned lane's parity is mended with the EP patch so that the beat stays consistent
-      push_beat.par = egr.beat.par ^ (pay0_err ? lane_err & ~hdr_mask : '0);
-      if (ep_patch) begin
-        push_beat.data[EP_BIT] = 1'b1;
-        push_beat.par[0]       = !push_beat.par[0];
-      end
+    sink_sop_hdr = header_of(egr.beat.data[127:0]);
+    if (egr.desc.ep || in_pay0_err) begin
+      sink_sop_hdr[96+EP_BIT] = 1'b1;
     end
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      tlp_send   <= 1'b0;
-      tlp_lost_q <= 1'b0;
-    end else begin
-      if (!link_up) begin
-        tlp_send <= 1'b0;
-      end else if (xfer) begin
-        tlp_send <= push && !push_beat.eop;
-      end
-      if (xfer) begin
-        tlp_lost_q <= tlp_lost;
-      end
-    end
-  end
-
-  // UNSUPPORTED REQUESTS OF A DOWN LINK
-  // A sunk request, or one that was on its way out when the link went down, is handed to the local
-  // source only after it has ended good at the egress interface, because the ingress may still
-  // nullify it. While such requests are settled, egr.ready is held, so the two sources never meet.
-  // Every header handed over carries the EP patch, so a poisoned request shows as one.
-  assign ur_issue = xfer && ur_end;
-  assign req_push = push && push_beat.sop && push_beat.np;
-  assign req_close = push && !push_beat.sop && push_beat.eop && req_open;
-  assign req_handover = flushing && req_open;
-  assign req_pop = req_valid[0] && (flushing ? req_ended[0] && (ur_free || !req_good[0])
-                                             : tx_valid && tx_ready && out_beat.np && out_beat.eop);
-  assign req_ur = flushing && req_pop && req_good[0];
-
-  always_comb begin
-    req_valid_next = req_valid;
-    if (req_pop) begin
-      req_valid_next = req_valid_next >> 1;
-    end
-    if (req_handover) begin
-      req_valid_next[req_valid_next[1]] = 1'b0;
-    end
-    if (req_push) begin
-      req_valid_next[req_valid_next[0]] = 1'b1;
+      sink_capture <= 1'b0;
+    end else if (xfer && egr.beat.sop) begin
+      sink_capture <= !enter && !egr.beat.eop && !egr.abort && !in_hdr_err && egr.desc.cls == CLS_NP;
+    end else if (xfer && (egr.abort || in_late_err || egr.beat.eop)) begin
+      sink_capture <= 1'b0;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      req_valid <= '0;
-      req_open  <= 1'b0;
-    end else begin
-      req_valid <= req_valid_next;
-      if (req_push) begin
-        req_open <= !push_beat.eop;
-      end else if (req_close || req_handover) begin
-        req_open <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    logic [REQS-1:0] ended;
-    logic [REQS-1:0] good;
-    logic [REQS-1:0] valid;
-    logic [   127:0] hdr0;
-    logic [   127:0] hdr1;
-    logic [PORT_W-1:0] port0;
-    logic [PORT_W-1:0] port1;
-    ended = req_ended;
-    good  = req_good;
-    valid = req_valid;
-    hdr0  = req_hdr[0];
-    hdr1  = req_hdr[1];
-    port0 = req_port[0];
-    port1 = req_port[1];
-    if (req_pop) begin
-      ended = ended >> 1;
-      good  = good >> 1;
-      valid = valid >> 1;
-      hdr0  = hdr1;
-      port0 = port1;
-    end
-    if (req_close) begin
-      ended[valid[1]] = 1'b1;
-      good[valid[1]]  = !push_beat.nullify;
-    end
-    if (req_push) begin
-      ended[valid[0]] = push_beat.eop;
-      good[valid[0]]  = 1'b1;
-      if (valid[0]) begin
-        hdr1  = header_of(push_beat.data[127:0]);
-        port1 = egr.src;
-      end else begin
-        hdr0  = header_of(push_beat.data[127:0]);
-        port0 = egr.src;
-      end
-    end
-    req_ended <= ended;
-    req_good <= good;
-    req_hdr[0] <= hdr0;
-    req_hdr[1] <= hdr1;
-    req_port[0] <= port0;
-    req_port[1] <= port1;
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      ur_capture   <= 1'b0;
-      ur_req.valid <= 1'b0;
-    end else begin
-      if (xfer && egr.beat.sop) begin
-        ur_capture <= !egr.beat.eop && !head_send && !egr.abort && !hdr_err && egr.desc.cls == CLS_NP;
-      end else if (xfer && (egr.abort || late_err || egr.beat.eop)) begin
-        ur_capture <= 1'b0;
-      end else if (req_handover) begin
-        ur_capture <= 1'b1;
-      end
-      if (ur_issue || req_ur) begin
-        ur_req.valid <= 1'b1;
-      end else if (ur_req.ready) begin
-        ur_req.valid <= 1'b0;
-      end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (req_handover) begin
-      sink_hdr  <= req_hdr[req_valid[1]];
-      sink_port <= req_port[req_valid[1]];
-    end else if (xfer && egr.beat.sop && !head_send && egr.desc.cls == CLS_NP) begin
-      sink_hdr  <= header_of(push_beat.data[127:0]);
+    if (xfer && egr.beat.sop && !enter && egr.desc.cls == CLS_NP) begin
+      sink_hdr  <= sink_sop_hdr;
       sink_port <= egr.src;
-    end
-    if (req_ur) begin
-      ur_req.hdr  <= req_hdr[0];
-      ur_req.port <= req_port[0];
-    end else if (ur_issue) begin
-      ur_req.hdr  <= egr.beat.sop ? header_of(push_beat.data[127:0]) : sink_hdr;
-      ur_req.port <= egr.beat.sop ? egr.src : sink_port;
     end
   end
 
   // CREDITS
-  logic                    pending_none;
-  logic [BACKLOG_DW_W-1:0] pending_dw;
-
   cps_tx_credit #(
-      .PENDING_TLPS(PENDING_TLPS)
+      .PENDING_TLPS(RECORDS)
   ) u_credit (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -324,11 +271,18 @@ module cps_tx
       .acc_vc      (egr.acc_vc),
       .acc_cls     (egr.acc_cls),
       .acc_dcrd    (egr.acc_dcrd),
+      .acc_beats   (egr.acc_beats),
       .tlp_end     (tlp_end),
-      .tlp_lost    (tlp_lost),
-      .head_charged(head_charged),
       .pending_none(pending_none),
-      .pending_dw  (pending_dw),
+      .head_charged(head_charged),
+      .head_vc     (head_vc),
+      .head_cls    (head_cls),
+      .head_dcrd   (head_dcrd),
+      .head_beats  (head_beats),
+      .give_valid  (give_valid),
+      .give_vc     (rec.vc),
+      .give_cls    (rec.cls),
+      .give_dcrd   (rec.dcrd),
       .fc_ph       (fc_ph),
       .fc_pd       (fc_pd),
       .fc_nph      (fc_nph),
@@ -339,72 +293,251 @@ module cps_tx
       .crd         (crd)
   );
 
-  // TX OUTPUT REGISTER AND SKID BUFFER
-  // While the link is down the stage empties itself instead of waiting for tx_ready. It finishes
-  // doing so, and settling the requests it held, even if the link is back meanwhile.
-  assign flushing = !link_up || stale;
-  assign drain = flushing && out_valid;
-  assign out_advance = !out_valid || (flushing ? drain : tx_ready);
+  // EGRESS BUFFER
+  cps_tx_buffer #(
+      .DEPTH(EGRESS_BUFFER_BEATS),
+      .WIDTH($bits(stored_beat_t))
+  ) u_buffer (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push      (push),
+      .push_word (push_word),
+      .head_valid(head_valid),
+      .head_word (head),
+      .pop       (pop),
+      .count     (buffer_count)
+  );
+
+  // RECORDS
+  // Give-back comes from these records, never from a header that may have failed its check.
+  // A link that goes down clears every charged bit, so no give-back crosses a link-up.
+  assign rec = record[record_head];
+  assign rec_charged = record_charged[record_head];
+  assign rec_aborted = record_aborted[record_head];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      stale <= 1'b0;
+      record_head    <= '0;
+      record_tail    <= '0;
+      record_count   <= '0;
+      record_charged <= '0;
+      record_aborted <= '0;
     end else begin
-      stale <= flushing && (skid_valid || (out_valid && !drain) || req_valid_next != '0);
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      out_valid  <= 1'b0;
-      skid_valid <= 1'b0;
-    end else if (out_advance) begin
-      out_valid  <= skid_valid || push;
-      skid_valid <= 1'b0;
-    end else if (push) begin
-      skid_valid <= 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (out_advance) begin
-      if (skid_valid) begin
-        out_beat <= skid_beat;
-      end else if (push) begin
-        out_beat <= push_beat;
+      if (push && egr.beat.sop) begin
+        record_tail                 <= record_tail + RECORD_W'(1);
+        record_charged[record_tail] <= 1'b1;
+        record_aborted[record_tail] <= egr.abort;
+      end else if (push && egr.abort) begin
+        record_aborted[record_tail-RECORD_W'(1)] <= 1'b1;
       end
-    end else if (push) begin
-      skid_beat <= push_beat;
+      if (!link_up) begin
+        record_charged <= '0;
+      end
+      if (pop && head.beat.eop) begin
+        record_head <= record_head + RECORD_W'(1);
+      end
+      record_count <= record_count + RECORD_COUNT_W'(push && egr.beat.sop) - RECORD_COUNT_W'(pop && head.beat.eop);
     end
   end
 
-  // EGRESS STATE
-  logic [BACKLOG_DW_W-1:0] head_moved;  // dwords of the TLP at the egress interface already taken
-  logic [BACKLOG_DW_W-1:0] stage_dw;
+  always_ff @(posedge clk) begin
+    if (push && egr.beat.sop) begin
+      record[record_tail] <= '{
+          vc: head_vc,
+          cls: head_cls,
+          dcrd: head_dcrd,
+          beats: head_beats,
+          hdr4: egr.desc.hdr4,
+          ep: egr.desc.ep,
+          src: egr.src,
+          dwords: dwords_of(egr.desc.len_dw, egr.desc.td, egr.desc.hdr4)
+      };
+    end
+  end
+
+  // LAST-HOP CHECK
+  assign lane_err = lane_errors(head.beat.data, head.beat.par, head.beat.dwen);
+  assign hdr_mask = header_lanes(rec.hdr4);
+  assign hdr_err = !head.aborted && head.beat.sop && (head.desc_err || |(lane_err & hdr_mask));
+  assign pay0_err = !head.aborted && head.beat.sop && !hdr_err && |(lane_err & ~hdr_mask);
+  assign late_err = !head.aborted && !head.beat.sop && (head.desc_err || |lane_err);
+
+  // A TLP whose abort is already in the buffer when its sop reaches the output is dropped whole.
+  // One that aborts later has started, so it ends nullified.
+  assign drop_start = head.aborted || hdr_err || rec_aborted;
+  assign sink_start = !rec_charged || !link_up;
+  assign end_bad = !head.beat.sop && (head.aborted || late_err);
+  assign discard = head_valid && (head.beat.sop ? drop_start : drop_q);
+  assign pop = discard || (head_valid && out_free);
+  assign give_valid = pop && rec_charged && (head.beat.sop ? drop_start : !drop_q && end_bad);
+
+  always_comb begin
+    next_beat.data    = head.beat.data;
+    next_beat.par     = head.beat.par;
+    next_beat.dwen    = head.beat.eop ? head.beat.dwen : '1;
+    next_beat.sop     = head.beat.sop;
+    next_beat.eop     = head.beat.eop;
+    next_beat.nullify = 1'b0;
+    if (end_bad) begin
+      next_beat.eop     = 1'b1;
+      next_beat.dwen    = '0;
+      next_beat.nullify = 1'b1;
+    end else if (head.beat.sop) begin
+      // A poisoned lane's parity is mended with the EP patch so that the beat stays consistent
+      next_beat.par = head.beat.par ^ (pay0_err ? lane_err & ~hdr_mask : '0);
+      if ((rec.ep || pay0_err) && !head.beat.data[EP_BIT]) begin
+        next_beat.data[EP_BIT] = 1'b1;
+        next_beat.par[0]       = !next_beat.par[0];
+      end
+    end
+  end
+
+  assign next_sink = head.beat.sop ? sink_start : sink_q || !link_up;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      head_moved <= '0;
-    end else if (tlp_end) begin
-      head_moved <= '0;
-    end else if (xfer) begin
-      head_moved <= head_moved + BACKLOG_DW_W'(BEAT_DW);
+      drop_q      <= 1'b0;
+      sink_q      <= 1'b0;
+      head_popped <= '0;
+    end else begin
+      if (pop) begin
+        if (head.beat.eop) begin
+          drop_q <= 1'b0;
+        end else if (head.beat.sop) begin
+          drop_q <= drop_start;
+        end else if (end_bad) begin
+          drop_q <= 1'b1;
+        end
+        head_popped <= head.beat.eop ? '0 : head_popped + BEATS_W'(1);
+      end
+      if (pop && head.beat.sop) begin
+        sink_q <= sink_start;
+      end else if (!link_up) begin
+        sink_q <= 1'b1;
+      end
     end
   end
 
-  assign stage_dw = (out_valid ? BACKLOG_DW_W'($countones(
-      out_beat.dwen
-  )) : '0) + (skid_valid ? BACKLOG_DW_W'($countones(
-      skid_beat.dwen
-  )) : '0);
-  assign backlog_dw = pending_dw - head_moved + stage_dw;
-  assign idle = pending_none && !out_valid && !skid_valid;
+  // TX OUTPUT REGISTER
+  // A beat marked sink, or any beat while the link is down, leaves without being shown on TX.
+  assign out_by_sink = out_sink || !link_up;
+  assign ur_free = !ur_req.valid || ur_req.ready;
+  assign out_ur_want = out_valid && out_by_sink && out_beat.eop && !out_beat.nullify
+      && (out_beat.sop ? out_np : out_capture);
+  assign out_leave = out_valid && (out_by_sink ? !out_ur_want || ur_free : tx_ready);
+  assign out_ur_issue = out_leave && out_ur_want;
+  assign out_free = !out_valid || out_leave;
 
-  assign tx_valid = out_valid && !flushing;
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_valid <= 1'b0;
+    end else if (out_free) begin
+      out_valid <= head_valid && !discard;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (head_valid && !discard && out_free) begin
+      out_beat   <= next_beat;
+      out_sink   <= next_sink;
+      out_np     <= rec.cls == CLS_NP;
+      out_src    <= rec.src;
+      out_dwords <= rec.dwords;
+    end
+  end
+
+  assign tx_valid = out_valid && !out_by_sink;
   assign tx_data = out_beat.data;
   assign tx_sop = out_beat.sop;
   assign tx_eop = out_beat.eop;
   assign tx_dwen = out_beat.dwen;
   assign tx_nullify = out_beat.nullify;
+
+  // UNSUPPORTED REQUESTS OF A DOWN LINK
+  // A request is completed with UR when its sop left the output register without reaching the
+  // link, once its end has left good, because the ingress may still nullify it.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_capture <= 1'b0;
+    end else if (out_leave && out_beat.sop) begin
+      out_capture <= out_by_sink && out_np && !out_beat.eop;
+    end else if (out_leave && out_beat.eop) begin
+      out_capture <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_leave && out_beat.sop && out_by_sink && out_np) begin
+      out_capture_hdr  <= header_of(out_beat.data[127:0]);
+      out_capture_port <= out_src;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ur_req.valid <= 1'b0;
+    end else if (out_ur_issue || sink_ur_issue) begin
+      ur_req.valid <= 1'b1;
+    end else if (ur_req.ready) begin
+      ur_req.valid <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (out_ur_issue) begin
+      ur_req.hdr  <= out_beat.sop ? header_of(out_beat.data[127:0]) : out_capture_hdr;
+      ur_req.port <= out_beat.sop ? out_src : out_capture_port;
+    end else if (sink_ur_issue) begin
+      ur_req.hdr  <= egr.beat.sop ? sink_sop_hdr : sink_hdr;
+      ur_req.port <= egr.beat.sop ? egr.src : sink_port;
+    end
+  end
+
+  // RESERVATIONS
+  // Every accepted TLP holds its beats, one more for an abort beat after its data, and one record
+  // until it leaves the buffer or is sunk. The crossbar grants only against what is left.
+  always_comb begin
+    released_beats = '0;
+    if (tlp_end && !enter) begin
+      released_beats = BEAT_ROOM_W'(head_beats) + BEAT_ROOM_W'(1);
+    end
+    if (pop) begin
+      released_beats += head.beat.eop ? BEAT_ROOM_W'(rec.beats) + BEAT_ROOM_W'(1) - BEAT_ROOM_W'(head_popped)
+                                      : BEAT_ROOM_W'(1);
+    end
+  end
+
+  assign released_tlp = tlp_end && !enter;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_beats <= '0;
+      reserved_tlps  <= '0;
+    end else begin
+      reserved_beats <= reserved_beats + (egr.acc_valid ? BEAT_ROOM_W'(egr.acc_beats) + BEAT_ROOM_W'(1) : '0)
+          - released_beats;
+      reserved_tlps <= reserved_tlps + TLP_ROOM_W'(egr.acc_valid) - TLP_ROOM_W'(released_tlp)
+          - TLP_ROOM_W'(pop && head.beat.eop);
+    end
+  end
+
+  assign beat_room = BEAT_ROOM_W'(EGRESS_BUFFER_BEATS) - reserved_beats;
+  assign tlp_room  = TLP_ROOM_W'(RECORDS) - reserved_tlps;
+
+  // EGRESS STATE
+  // A TLP counts its bound from the accept and its exact size from the sop on, until its end
+  // leaves the output register, is sunk or is dropped.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      backlog_dw <= '0;
+    end else begin
+      backlog_dw <= backlog_dw + (egr.acc_valid ? dwords_bound(egr.acc_dcrd, egr.acc_beats) : '0) +
+          (push && egr.beat.sop ? dwords_of(egr.desc.len_dw, egr.desc.td, egr.desc.hdr4) : '0) -
+          ((push && egr.beat.sop) || (tlp_end && !enter) ? dwords_bound(head_dcrd, head_beats) : '0) -
+          (pop && head.beat.sop && drop_start ? rec.dwords : '0) - (out_leave && out_beat.eop ? out_dwords : '0);
+    end
+  end
+
+  assign idle = pending_none && record_count == '0 && !out_valid;
 
 endmodule

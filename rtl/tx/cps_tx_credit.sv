@@ -2,7 +2,7 @@
 module cps_tx_credit
   import cps_pkg::*;
 #(
-    parameter int PENDING_TLPS = 8
+    parameter int PENDING_TLPS = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,19 +10,26 @@ module cps_tx_credit
     input logic vc1_en,
 
     // ACCEPTED GRANT
-    input logic              acc_valid,
-    input logic              acc_vc,
-    input cls_e              acc_cls,
-    input logic [DCRD_W-1:0] acc_dcrd,
+    input logic               acc_valid,
+    input logic               acc_vc,
+    input cls_e               acc_cls,
+    input logic [ DCRD_W-1:0] acc_dcrd,
+    input logic [BEATS_W-1:0] acc_beats,
 
-    // END OF THE TLP ON THE EGRESS INTERFACE
-    input  logic tlp_end,
-    input  logic tlp_lost,     // the partner will not count it
-    output logic head_charged, // the TLP at the egress interface has consumed credits
+    // ACCEPTED TLP AT THE EGRESS INTERFACE
+    input  logic               tlp_end,
+    output logic               pending_none,
+    output logic               head_charged,  // it has consumed credits
+    output logic               head_vc,       // link VC
+    output cls_e               head_cls,
+    output logic [ DCRD_W-1:0] head_dcrd,
+    output logic [BEATS_W-1:0] head_beats,
 
-    // ACCEPTED TLPS NOT YET ENDED
-    output logic                    pending_none,
-    output logic [BACKLOG_DW_W-1:0] pending_dw,    // upper bound of their header and payload dwords
+    // GIVE-BACK OF A TLP THE PARTNER WILL NOT COUNT
+    input logic              give_valid,
+    input logic              give_vc,
+    input cls_e              give_cls,
+    input logic [DCRD_W-1:0] give_dcrd,
 
     // PARTNER LIMITS
     input logic [NUM_VC-1:0][    FC_HDR_W-1:0] fc_ph,
@@ -57,21 +64,17 @@ module cps_tx_credit
   logic                                                charge_en;
   logic                                                charge;
   logic                                                acc_link_vc;
+  logic                                                give_back;
 
-  // ACCEPTED TLPS NOT YET ENDED
+  // ACCEPTED TLPS NOT YET AT THE EGRESS INTERFACE'S END
   logic [     COUNT_W-1:0]                             pending_count;
   logic [     INDEX_W-1:0]                             pending_head;
   logic [     INDEX_W-1:0]                             pending_tail;
   logic [PENDING_TLPS-1:0]                             pending_vc;
   cls_e                                                pending_cls     [PENDING_TLPS];
   logic [      DCRD_W-1:0]                             pending_dcrd    [PENDING_TLPS];
+  logic [     BEATS_W-1:0]                             pending_beats   [PENDING_TLPS];
   logic [PENDING_TLPS-1:0]                             pending_charged;
-  logic                                                give_back;
-
-  // Upper bound of a TLP's dwords: four header dwords, a digest and the payload in whole credits
-  function automatic logic [BACKLOG_DW_W-1:0] dwords_of(input logic [DCRD_W-1:0] credits);
-    return BACKLOG_DW_W'({credits, 2'b00}) + BACKLOG_DW_W'(5);
-  endfunction
 
   // LIMITS BY CLASS
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_limit
@@ -101,10 +104,15 @@ module cps_tx_credit
 
   assign acc_link_vc = acc_vc & vc1_en;
   assign charge = acc_valid && charge_en && link_up;
+  assign give_back = give_valid && link_up;
 
   // PENDING RECORDS
+  assign pending_none = pending_count == '0;
   assign head_charged = pending_charged[pending_head];
-  assign give_back = tlp_end && tlp_lost && head_charged && link_up;
+  assign head_vc = pending_vc[pending_head];
+  assign head_cls = pending_cls[pending_head];
+  assign head_dcrd = pending_dcrd[pending_head];
+  assign head_beats = pending_beats[pending_head];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -114,11 +122,11 @@ module cps_tx_credit
       pending_charged <= '0;
     end else begin
       if (acc_valid) begin
-        pending_tail <= (pending_tail == INDEX_W'(PENDING_TLPS - 1)) ? '0 : pending_tail + INDEX_W'(1);
+        pending_tail <= pending_tail + INDEX_W'(1);
         pending_charged[pending_tail] <= charge;
       end
       if (tlp_end) begin
-        pending_head <= (pending_head == INDEX_W'(PENDING_TLPS - 1)) ? '0 : pending_head + INDEX_W'(1);
+        pending_head <= pending_head + INDEX_W'(1);
       end
       if (!link_up) begin
         pending_charged <= '0;
@@ -127,22 +135,12 @@ module cps_tx_credit
     end
   end
 
-  assign pending_none = pending_count == '0;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      pending_dw <= '0;
-    end else begin
-      pending_dw <= pending_dw + (acc_valid ? dwords_of(acc_dcrd) : '0) -
-          (tlp_end ? dwords_of(pending_dcrd[pending_head]) : '0);
-    end
-  end
-
   always_ff @(posedge clk) begin
     if (acc_valid) begin
-      pending_vc[pending_tail]   <= acc_link_vc;
-      pending_cls[pending_tail]  <= acc_cls;
-      pending_dcrd[pending_tail] <= acc_dcrd;
+      pending_vc[pending_tail]    <= acc_link_vc;
+      pending_cls[pending_tail]   <= acc_cls;
+      pending_dcrd[pending_tail]  <= acc_dcrd;
+      pending_beats[pending_tail] <= acc_beats;
     end
   end
 
@@ -156,9 +154,9 @@ module cps_tx_credit
           hdr_used_next[vc][cls]  = hdr_used_next[vc][cls] + FC_HDR_W'(1);
           data_used_next[vc][cls] = data_used_next[vc][cls] + FC_DATA_W'(acc_dcrd);
         end
-        if (give_back && pending_vc[pending_head] == 1'(vc) && pending_cls[pending_head] == cls_e'(cls)) begin
+        if (give_back && give_vc == 1'(vc) && give_cls == cls_e'(cls)) begin
           hdr_used_next[vc][cls]  = hdr_used_next[vc][cls] - FC_HDR_W'(1);
-          data_used_next[vc][cls] = data_used_next[vc][cls] - FC_DATA_W'(pending_dcrd[pending_head]);
+          data_used_next[vc][cls] = data_used_next[vc][cls] - FC_DATA_W'(give_dcrd);
         end
         if (!link_up) begin
           hdr_used_next[vc][cls]  = '0;

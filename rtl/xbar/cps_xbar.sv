@@ -5,15 +5,17 @@ module cps_xbar
     parameter int ACC_TAIL = MAX_TLP_BEATS - 1,
     parameter int GNT_TAIL = 2 * MAX_TLP_BEATS,
     parameter int EGQ_DEPTH = 4,
-    parameter int STREAM_WAIT = 2,
-    parameter int EGRESS_WAIT = 0,
     localparam int NUM_STREAMS = NUM_EGRESS * NUM_VC,
     localparam int STREAM_W = $clog2(NUM_STREAMS),
-    localparam int BACKLOG_W = $clog2(EGQ_DEPTH * (MAX_TLP_BEATS + 1) + 1)
+    localparam int STREAM_SLOTS = 1 << STREAM_W
 ) (
     input logic                  clk,
     input logic                  rst_n,
     input logic [NUM_EGRESS-1:0] src_rst_n,
+
+    // EGRESS BUFFER ROOM, registered
+    input logic [BEAT_ROOM_W-1:0] beat_room[NUM_PORTS],
+    input logic [ TLP_ROOM_W-1:0] tlp_room [NUM_PORTS],
 
     cps_grant_if.fabric  gnt      [ NUM_EGRESS],
     cps_accept_if.fabric acc      [ NUM_EGRESS],
@@ -32,7 +34,6 @@ module cps_xbar
   logic [NUM_EGRESS-1:0][BEATS_W-1:0] gnt_beats;
   logic [NUM_EGRESS-1:0] gnt_acc;
   logic [NUM_EGRESS-1:0] may_grant;
-  logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] backlog;
   logic [STREAM_W-1:0] gnt_stream[NUM_EGRESS];
 
   // MATCHING
@@ -40,14 +41,15 @@ module cps_xbar
   logic [NUM_EGRESS-1:0] acc_win[NUM_STREAMS];
 
   // INPUT REGISTERS
-  logic [NUM_STREAMS-1:0] in_valid;
-  logic [PORT_W-1:0] in_egress[NUM_STREAMS];
-  cps_beat_t in_beat[NUM_STREAMS];
-  cps_desc_t in_desc[NUM_STREAMS];
-  logic [NUM_STREAMS-1:0] in_desc_par;
-  logic [NUM_STREAMS-1:0] in_abort;
-  logic [BEAT_DW-1:0] in_lane_err[NUM_STREAMS];
-  logic [NUM_STREAMS-1:0] in_desc_err;
+  // The arrays have a slot for every stream number, so the egress mux never reads past their end.
+  logic [STREAM_SLOTS-1:0] in_valid;
+  logic [PORT_W-1:0] in_egress[STREAM_SLOTS];
+  cps_beat_t in_beat[STREAM_SLOTS];
+  cps_desc_t in_desc[STREAM_SLOTS];
+  logic [STREAM_SLOTS-1:0] in_desc_par;
+  logic [STREAM_SLOTS-1:0] in_abort;
+  logic [BEAT_DW-1:0] in_lane_err[STREAM_SLOTS];
+  logic [STREAM_SLOTS-1:0] in_desc_err;
   logic [NUM_STREAMS-1:0] in_take;
   logic [NUM_STREAMS-1:0] in_cut;
 
@@ -59,6 +61,11 @@ module cps_xbar
   logic [NUM_EGRESS-1:0][1:0][127:0] report_hdr;
   logic [NUM_EGRESS-1:0][1:0] report_ack;
 
+  // A stream is numbered by its port and VC side by side, in logic rather than integer arithmetic
+  if (NUM_VC != 2) begin : g_two_vcs
+    $error("stream numbers take one VC bit");
+  end
+
   for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_grant
     assign gnt_valid[egress] = gnt[egress].gnt_valid;
     assign gnt_src[egress] = gnt[egress].gnt_src;
@@ -67,14 +74,15 @@ module cps_xbar
     assign gnt_bcast[egress] = gnt[egress].gnt_bcast;
     assign gnt_dcrd[egress] = gnt[egress].gnt_dcrd;
     assign gnt_beats[egress] = gnt[egress].gnt_beats;
-    assign gnt_stream[egress] = STREAM_W'(int'(gnt[egress].gnt_src) * NUM_VC + int'(gnt[egress].gnt_vc));
+    assign gnt_stream[egress] = STREAM_W'({gnt[egress].gnt_src, gnt[egress].gnt_vc});
     assign gnt[egress].gnt_acc = gnt_acc[egress];
     assign gnt[egress].may_grant = may_grant[egress];
   end
 
   // STREAMS
-  // Every stream and every egress serve their TLPs in accept order, so the oldest matched TLP is at
-  // the front of both its queues and always moves. The matching cannot deadlock.
+  // Every stream and every egress serve their TLPs in accept order, and an egress grants only with
+  // buffer room for the TLP, so the oldest matched TLP is at the front of both its queues and always
+  // moves. The matching cannot deadlock.
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
     for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_req
       assign gnt_req[stream][egress] = gnt_valid[egress] && gnt_stream[egress] == STREAM_W'(stream);
@@ -92,10 +100,7 @@ module cps_xbar
     end
 
     cps_xbar_stream #(
-        .ACC_TAIL   (ACC_TAIL),
-        .STREAM_WAIT(STREAM_WAIT),
-        .EGRESS_WAIT(EGRESS_WAIT),
-        .BACKLOG_W  (BACKLOG_W)
+        .ACC_TAIL(ACC_TAIL)
     ) u_stream (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -103,7 +108,6 @@ module cps_xbar
         .gnt_req    (gnt_req[stream]),
         .gnt_beats  (gnt_beats),
         .acc_win    (acc_win[stream]),
-        .egr_backlog(backlog),
         .strm       (strm[stream]),
         .in_valid   (in_valid[stream]),
         .in_egress  (in_egress[stream]),
@@ -116,6 +120,17 @@ module cps_xbar
         .in_take    (in_take[stream]),
         .in_cut     (in_cut[stream])
     );
+  end
+
+  for (genvar stream = NUM_STREAMS; stream < STREAM_SLOTS; stream++) begin : g_no_stream
+    assign in_valid[stream]    = 1'b0;
+    assign in_egress[stream]   = '0;
+    assign in_beat[stream]     = '0;
+    assign in_desc[stream]     = '0;
+    assign in_desc_par[stream] = 1'b0;
+    assign in_abort[stream]    = 1'b0;
+    assign in_lane_err[stream] = '0;
+    assign in_desc_err[stream] = 1'b0;
   end
 
   // ACCEPTS TO THE INGRESSES
@@ -148,6 +163,18 @@ module cps_xbar
 
   // EGRESSES
   for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_egress
+    logic [BEAT_ROOM_W-1:0] room_beats;
+    logic [ TLP_ROOM_W-1:0] room_tlps;
+
+    // The local sink has entries of its own and takes a beat every cycle
+    if (egress == LOCAL_PORT) begin : g_local
+      assign room_beats = BEAT_ROOM_W'(EGRESS_BUFFER_BEATS);
+      assign room_tlps  = TLP_ROOM_W'(EGRESS_BUFFER_TLPS);
+    end else begin : g_port
+      assign room_beats = beat_room[egress];
+      assign room_tlps  = tlp_room[egress];
+    end
+
     cps_xbar_egress #(
         .EGRESS   (egress),
         .GNT_TAIL (GNT_TAIL),
@@ -164,7 +191,8 @@ module cps_xbar
         .gnt_beats   (gnt_beats[egress]),
         .gnt_acc     (gnt_acc[egress]),
         .may_grant   (may_grant[egress]),
-        .backlog     (backlog[egress]),
+        .beat_room   (room_beats),
+        .tlp_room    (room_tlps),
         .in_valid    (in_valid),
         .in_egress   (in_egress),
         .in_beat     (in_beat),

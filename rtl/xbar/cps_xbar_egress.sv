@@ -7,35 +7,38 @@ module cps_xbar_egress
     parameter int EGQ_DEPTH = 4,
     localparam int NUM_STREAMS = NUM_EGRESS * NUM_VC,
     localparam int STREAM_W = $clog2(NUM_STREAMS),
-    localparam int BACKLOG_W = $clog2(EGQ_DEPTH * (MAX_TLP_BEATS + 1) + 1)
+    localparam int STREAM_SLOTS = 1 << STREAM_W
 ) (
     input logic                  clk,
     input logic                  rst_n,
     input logic [NUM_EGRESS-1:0] src_rst_n,
 
     // GRANT OF THIS EGRESS AND ITS ANSWER
-    input  logic                 gnt_valid,
-    input  logic [   PORT_W-1:0] gnt_src,
-    input  logic                 gnt_vc,
-    input  cls_e                 gnt_cls,
-    input  logic [   DCRD_W-1:0] gnt_dcrd,
-    input  logic [  BEATS_W-1:0] gnt_beats,
-    input  logic                 gnt_acc,
-    output logic                 may_grant,
-    output logic [BACKLOG_W-1:0] backlog,    // beats of matched TLPs not yet through the mux
+    input  logic               gnt_valid,
+    input  logic [ PORT_W-1:0] gnt_src,
+    input  logic               gnt_vc,
+    input  cls_e               gnt_cls,
+    input  logic [ DCRD_W-1:0] gnt_dcrd,
+    input  logic [BEATS_W-1:0] gnt_beats,
+    input  logic               gnt_acc,
+    output logic               may_grant,
+
+    // EGRESS BUFFER ROOM, registered
+    input logic [BEAT_ROOM_W-1:0] beat_room,
+    input logic [ TLP_ROOM_W-1:0] tlp_room,
 
     // INPUT REGISTERS OF EVERY STREAM
-    input  logic      [NUM_STREAMS-1:0] in_valid,
-    input  logic      [     PORT_W-1:0] in_egress   [NUM_STREAMS],
-    input  cps_beat_t                   in_beat     [NUM_STREAMS],
-    input  cps_desc_t                   in_desc     [NUM_STREAMS],
-    input  logic      [NUM_STREAMS-1:0] in_desc_par,
-    input  logic      [NUM_STREAMS-1:0] in_abort,
-    input  logic      [    BEAT_DW-1:0] in_lane_err [NUM_STREAMS],
-    input  logic      [NUM_STREAMS-1:0] in_desc_err,
-    output logic      [   STREAM_W-1:0] front_stream,
-    output logic                        take,                       // the front stream's beat moves on
-    output logic                        cut,                        // and the rest of its TLP is discarded
+    input  logic      [STREAM_SLOTS-1:0] in_valid,
+    input  logic      [      PORT_W-1:0] in_egress   [STREAM_SLOTS],
+    input  cps_beat_t                    in_beat     [STREAM_SLOTS],
+    input  cps_desc_t                    in_desc     [STREAM_SLOTS],
+    input  logic      [STREAM_SLOTS-1:0] in_desc_par,
+    input  logic      [STREAM_SLOTS-1:0] in_abort,
+    input  logic      [     BEAT_DW-1:0] in_lane_err [STREAM_SLOTS],
+    input  logic      [STREAM_SLOTS-1:0] in_desc_err,
+    output logic      [    STREAM_W-1:0] front_stream,
+    output logic                         take,                        // the front stream's beat moves on
+    output logic                         cut,                         // and the rest of its TLP is discarded
 
     // EGRESS PORT
     cps_egress_if.fabric egr,
@@ -48,68 +51,74 @@ module cps_xbar_egress
 
   localparam int INDEX_W = (EGQ_DEPTH > 1) ? $clog2(EGQ_DEPTH) : 1;
   localparam int COUNT_W = $clog2(EGQ_DEPTH + 1);
+  localparam int BACKLOG_W = $clog2(EGQ_DEPTH * (MAX_TLP_BEATS + 1) + 1);
+  localparam int SOURCE_SLOTS = 1 << PORT_W;
+
+  // SOURCE RESETS, one slot for every port number
+  logic      [SOURCE_SLOTS-1:0] source_rst_n;
+  logic      [   BACKLOG_W-1:0] backlog;  // beats of matched TLPs not yet through the mux
 
   // EGRESS QUEUE
-  logic      [  COUNT_W-1:0] queue_count;
-  logic      [  INDEX_W-1:0] head;
-  logic      [  INDEX_W-1:0] tail;
-  logic      [   PORT_W-1:0] entry_src                                                [EGQ_DEPTH];
-  logic      [EGQ_DEPTH-1:0] entry_vc;
-  cls_e                      entry_cls                                                [EGQ_DEPTH];
-  logic      [   DCRD_W-1:0] entry_dcrd                                               [EGQ_DEPTH];
-  logic      [  BEATS_W-1:0] entry_beats                                              [EGQ_DEPTH];
-  logic      [EGQ_DEPTH-1:0] entry_orphan;  // its source was reset after the accept
-  logic                      push;
-  logic                      retire;
+  logic      [     COUNT_W-1:0] queue_count;
+  logic      [     INDEX_W-1:0] head;
+  logic      [     INDEX_W-1:0] tail;
+  logic      [      PORT_W-1:0] entry_src                                                 [EGQ_DEPTH];
+  logic      [   EGQ_DEPTH-1:0] entry_vc;
+  cls_e                         entry_cls                                                 [EGQ_DEPTH];
+  logic      [      DCRD_W-1:0] entry_dcrd                                                [EGQ_DEPTH];
+  logic      [     BEATS_W-1:0] entry_beats                                               [EGQ_DEPTH];
+  logic      [   EGQ_DEPTH-1:0] entry_orphan;  // its source was reset after the accept
+  logic                         push;
+  logic                         retire;
 
   // FRONT TLP
-  logic                      front_valid;
-  logic                      front_dead;
-  logic      [   PORT_W-1:0] front_src;
-  logic                      front_vc;
-  logic      [  BEATS_W-1:0] front_moved;
-  logic                      front_started;
-  logic      [  BEATS_W-1:0] front_left;
-  logic                      mux_poison;  // beat 0 was poisoned at the mux stage
-  logic      [        127:0] hdr_q;  // header of the TLP at the mux and output stages
-  cps_desc_t                 dead_desc;
+  logic                         front_valid;
+  logic                         front_dead;
+  logic      [      PORT_W-1:0] front_src;
+  logic                         front_vc;
+  logic      [     BEATS_W-1:0] front_moved;
+  logic                         front_started;
+  logic      [     BEATS_W-1:0] front_left;
+  logic                         mux_poison;  // beat 0 was poisoned at the mux stage
+  logic      [           127:0] hdr_q;  // header of the TLP at the mux and output stages
+  cps_desc_t                    dead_desc;
 
   // SELECTED STREAM
-  logic                      sel_valid;
-  cps_beat_t                 sel_beat;
-  cps_desc_t                 sel_desc;
-  logic                      sel_desc_par;
-  logic                      sel_abort;
-  logic      [  BEAT_DW-1:0] sel_lane_err;
-  logic      [  BEAT_DW-1:0] sel_hdr_mask;
-  logic                      sel_hdr_err;
-  logic                      sel_pay0_err;
-  logic                      sel_late_err;
-  logic                      sel_err;
-  logic                      dead_move;
+  logic                         sel_valid;
+  cps_beat_t                    sel_beat;
+  cps_desc_t                    sel_desc;
+  logic                         sel_desc_par;
+  logic                         sel_abort;
+  logic      [     BEAT_DW-1:0] sel_lane_err;
+  logic      [     BEAT_DW-1:0] sel_hdr_mask;
+  logic                         sel_hdr_err;
+  logic                         sel_pay0_err;
+  logic                         sel_late_err;
+  logic                         sel_err;
+  logic                         dead_move;
 
   // OUTPUT REGISTER
-  logic                      out_valid;
-  cps_beat_t                 out_beat;
-  cps_desc_t                 out_desc;
-  logic                      out_desc_par;
-  logic      [   PORT_W-1:0] out_src;
-  logic                      out_abort;
-  logic                      out_free;
-  logic                      out_send;
-  logic                      out_leave;
-  logic                      out_poison;
-  logic                      out_drop;
-  cps_beat_t                 next_beat;
-  cps_desc_t                 next_desc;
-  logic                      next_desc_par;
-  logic                      next_abort;
-  logic      [  BEAT_DW-1:0] out_lane_err;
-  logic      [  BEAT_DW-1:0] out_hdr_mask;
-  logic                      out_hdr_err;
-  logic                      out_pay0_err;
-  logic                      out_late_err;
-  logic                      out_err;
+  logic                         out_valid;
+  cps_beat_t                    out_beat;
+  cps_desc_t                    out_desc;
+  logic                         out_desc_par;
+  logic      [      PORT_W-1:0] out_src;
+  logic                         out_abort;
+  logic                         out_free;
+  logic                         out_send;
+  logic                         out_leave;
+  logic                         out_poison;
+  logic                         out_drop;
+  cps_beat_t                    next_beat;
+  cps_desc_t                    next_desc;
+  logic                         next_desc_par;
+  logic                         next_abort;
+  logic      [     BEAT_DW-1:0] out_lane_err;
+  logic      [     BEAT_DW-1:0] out_hdr_mask;
+  logic                         out_hdr_err;
+  logic                         out_pay0_err;
+  logic                         out_late_err;
+  logic                         out_err;
 
   // Lanes that hold header dwords in the sop beat
   function automatic logic [BEAT_DW-1:0] header_lanes(input logic hdr4);
@@ -132,13 +141,15 @@ module cps_xbar_egress
     return (index == INDEX_W'(EGQ_DEPTH - 1)) ? '0 : index + INDEX_W'(1);
   endfunction
 
+  assign source_rst_n = {{(SOURCE_SLOTS - NUM_EGRESS) {1'b1}}, src_rst_n};
+
   // EGRESS QUEUE
   assign push = gnt_valid && gnt_acc;
   assign front_valid = queue_count != '0;
   assign front_src = entry_src[head];
   assign front_vc = entry_vc[head];
-  assign front_dead = front_valid && (entry_orphan[head] || !src_rst_n[front_src]);
-  assign front_stream = STREAM_W'(int'(front_src) * NUM_VC + int'(front_vc));
+  assign front_dead = front_valid && (entry_orphan[head] || !source_rst_n[front_src]);
+  assign front_stream = STREAM_W'({front_src, front_vc});
   assign front_started = front_moved != '0;
   assign front_left = (entry_beats[head] > front_moved) ? entry_beats[head] - front_moved : '0;
 
@@ -169,7 +180,7 @@ module cps_xbar_egress
       end
     end else begin
       for (int index = 0; index < EGQ_DEPTH; index++) begin
-        if (!src_rst_n[entry_src[index]]) begin
+        if (!source_rst_n[entry_src[index]]) begin
           entry_orphan[index] <= 1'b1;
         end
       end
@@ -189,8 +200,14 @@ module cps_xbar_egress
     end
   end
 
+  // The grant in flight is taken off the room, which shows accepts from the next cycle on. Room is
+  // kept for a TLP of the largest size, since the scheduler picks after this answer, and for the
+  // abort beat that a TLP nullified at its ingress can end with.
   assign may_grant = ((COUNT_W + 1)'(queue_count) + (COUNT_W + 1)'(gnt_valid) < (COUNT_W + 1)'(EGQ_DEPTH))
-      && (backlog + (gnt_valid ? BACKLOG_W'(gnt_beats) : '0) <= BACKLOG_W'(GNT_TAIL));
+      && (backlog + (gnt_valid ? BACKLOG_W'(gnt_beats) : '0) <= BACKLOG_W'(GNT_TAIL))
+      && (BEAT_ROOM_W + 1)'(beat_room) >= (BEAT_ROOM_W + 1)'(MAX_TLP_BEATS + 1)
+          + (gnt_valid ? (BEAT_ROOM_W + 1)'(gnt_beats) + (BEAT_ROOM_W + 1)'(1) : '0)
+      && (TLP_ROOM_W + 1)'(tlp_room) > (TLP_ROOM_W + 1)'(gnt_valid);
 
   // STREAM MUX AND INPUT CHECK
   assign sel_valid = in_valid[front_stream] && in_egress[front_stream] == PORT_W'(EGRESS);
@@ -383,5 +400,6 @@ module cps_xbar_egress
   assign egr.acc_vc = gnt_vc;
   assign egr.acc_cls = gnt_cls;
   assign egr.acc_dcrd = gnt_dcrd;
+  assign egr.acc_beats = gnt_beats;
 
 endmodule

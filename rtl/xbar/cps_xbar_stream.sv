@@ -2,10 +2,7 @@
 module cps_xbar_stream
   import cps_pkg::*;
 #(
-    parameter int ACC_TAIL = MAX_TLP_BEATS - 1,
-    parameter int STREAM_WAIT = 2,
-    parameter int EGRESS_WAIT = 0,
-    parameter int BACKLOG_W = 8
+    parameter int ACC_TAIL = MAX_TLP_BEATS - 1
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,9 +12,6 @@ module cps_xbar_stream
     input  logic [NUM_EGRESS-1:0]              gnt_req,
     input  logic [NUM_EGRESS-1:0][BEATS_W-1:0] gnt_beats,
     output logic [NUM_EGRESS-1:0]              acc_win,
-
-    // BEATS EACH EGRESS HAS MATCHED AND NOT YET SENT
-    input logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] egr_backlog,
 
     // BUFFER READ STREAM
     cps_stream_if.fabric strm,
@@ -55,8 +49,6 @@ module cps_xbar_stream
 
   // ACCEPT ARBITER
   logic                  may_accept;
-  logic [ BACKLOG_W-1:0] stream_left;
-  logic [NUM_EGRESS-1:0] timely;  // the egress comes free about when the stream does
   logic [NUM_EGRESS-1:0] request;
   logic [NUM_EGRESS-1:0] request_high;
   logic [NUM_EGRESS-1:0] prio_mask;  // egresses at or after the round-robin pointer
@@ -90,18 +82,9 @@ module cps_xbar_stream
   assign may_accept = src_rst_n && (queue_count == '0 ||
                       (queue_count == COUNT_W'(1) && front_started && front_left <= BEATS_W'(ACC_TAIL)));
 
-  // A grant is taken only from an egress that will be free within a few beats of the stream, so
-  // that neither waits long for the other. This pairing, not ACC_TAIL, sets the throughput.
-  assign stream_left = (queue_count == '0) ? '0 : BACKLOG_W'(front_left);
-
-  always_comb begin
-    for (int e = 0; e < NUM_EGRESS; e++) begin
-      timely[e] = egr_backlog[e] <= stream_left + BACKLOG_W'(STREAM_WAIT)
-                  && stream_left <= egr_backlog[e] + BACKLOG_W'(EGRESS_WAIT);
-    end
-  end
-
-  assign request = gnt_req & timely & {NUM_EGRESS{may_accept}};
+  // Any egress that grants has buffer room for the TLP, so the stream takes a grant from whichever
+  // egress its round robin favours.
+  assign request = gnt_req & {NUM_EGRESS{may_accept}};
   assign request_high = request & prio_mask;
   assign acc_win = lowest_one((|request_high) ? request_high : request);
   assign accept = |acc_win;

@@ -8,6 +8,9 @@ rtl/if/cps_cand_if.sv
 rtl/if/cps_credit_if.sv
 rtl/if/cps_route_if.sv
 rtl/if/cps_hdr_if.sv
+rtl/ram/fakeregfile_32x46.sv
+rtl/ram/fakeregfile_64x64.sv
+rtl/ram/cps_ram_1r1w.sv
 rtl/xbar/cps_xbar_stream.sv
 rtl/xbar/cps_xbar_egress.sv
 rtl/xbar/cps_xbar_event.sv
@@ -18,6 +21,7 @@ rtl/tas/cps_tas.sv
 rtl/tas/cps_tas_checker.sv
 rtl/tas/cps_tas_bind.sv
 rtl/tx/cps_tx_credit.sv
+rtl/tx/cps_tx_buffer.sv
 rtl/tx/cps_tx.sv
 rtl/tx/cps_tx_checker.sv
 rtl/tx/cps_tx_bind.sv

@@ -139,6 +139,12 @@ module tb;
   logic [NUM_PORTS-1:0] hop_fault;  // flips bit 0 of the beat on its way into the egress port
   logic [127:0] ur_hdr[NUM_PORTS];
   logic [FC_DATA_W-1:0] limit_data[NUM_PORTS][NUM_VC][NUM_CLS];
+  logic tx_idle[NUM_PORTS];
+  logic [BACKLOG_DW_W-1:0] tx_backlog_dw[NUM_PORTS];
+  logic [BEAT_ROOM_W-1:0] tx_beat_room[NUM_PORTS];
+  logic [TLP_ROOM_W-1:0] tx_tlp_room[NUM_PORTS];
+  logic [BEAT_ROOM_W-1:0] beat_room[NUM_PORTS];  // an egress with no port model has room for all
+  logic [TLP_ROOM_W-1:0] tlp_room[NUM_PORTS];
 
   for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_egress_if
     assign gnt[egress].gnt_valid = tput ? tas_gnt[egress].gnt_valid : gnt_valid[egress];
@@ -201,11 +207,18 @@ module tb;
   assign credit[LOCAL_PORT].hdr_avail = '1;
   assign credit[LOCAL_PORT].data_avail = '1;
 
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_room
+    assign beat_room[port] = tput ? tx_beat_room[port] : BEAT_ROOM_W'(EGRESS_BUFFER_BEATS);
+    assign tlp_room[port]  = tput ? tx_tlp_room[port] : TLP_ROOM_W'(EGRESS_BUFFER_TLPS);
+  end
+
   // DEVICE UNDER TEST
   cps_xbar u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
       .src_rst_n(src_rst_n),
+      .beat_room(beat_room),
+      .tlp_room (tlp_room),
       .gnt      (gnt),
       .acc      (acc),
       .strm     (strm),
@@ -228,8 +241,6 @@ module tb;
   end
 
   logic [NUM_PORTS-1:0] hdr_short;
-  logic tx_idle[NUM_PORTS];
-  logic [BACKLOG_DW_W-1:0] tx_backlog_dw[NUM_PORTS];
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ur
     assign ur_valid[port] = ur_req[port].valid;
     assign ur_hdr[port]   = ur_req[port].hdr;
@@ -275,6 +286,7 @@ module tb;
     assign tx_egr[port].acc_vc = egr[port].acc_vc;
     assign tx_egr[port].acc_cls = egr[port].acc_cls;
     assign tx_egr[port].acc_dcrd = egr[port].acc_dcrd;
+    assign tx_egr[port].acc_beats = egr[port].acc_beats;
     assign ur_req[port].ready = ur_ready[port];
 
     cps_tx #(
@@ -285,6 +297,8 @@ module tb;
         .link_up   (link_up[port]),
         .idle      (tx_idle[port]),
         .backlog_dw(tx_backlog_dw[port]),
+        .beat_room (tx_beat_room[port]),
+        .tlp_room  (tx_tlp_room[port]),
         .route     (route),
         .egr       (tx_egr[port]),
         .crd       (credit[port]),
