@@ -28,8 +28,7 @@ module cps_cfg_sink
   localparam int NP_PTR_W = $clog2(SINK_ENTRIES);
 
   // CREDITS, one pool per class shared by both VCs
-  // A class reports a free header only while two entries are free, because one grant may
-  // still be in flight when the scheduler looks.
+  // A class reports its free entries, and the scheduler takes off the grant still in flight.
   logic [NUM_CLS-1:0][SINK_CNT_W-1:0] used_q;
   logic [NUM_CLS-1:0]                 release_tlp;
   logic                               release_np_pop;
@@ -48,7 +47,8 @@ module cps_cfg_sink
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_crd_vc
     for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_crd_cls
-      assign lsink_crd.hdr_avail[vc][cls]  = (used_q[cls] <= SINK_CNT_W'(SINK_ENTRIES - 2)) ? HCRD_W'(1) : '0;
+      assign lsink_crd.hdr_avail[vc][cls]  = (used_q[cls] + SINK_CNT_W'({HCRD_W{1'b1}}) >= SINK_CNT_W'(SINK_ENTRIES))
+          ? HCRD_W'(SINK_CNT_W'(SINK_ENTRIES) - used_q[cls]) : '1;
       assign lsink_crd.data_avail[vc][cls] = '1;  // payload beyond one dword is dropped
     end
   end

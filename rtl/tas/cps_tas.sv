@@ -24,7 +24,10 @@ module cps_tas
   logic [NUM_QUEUES-1:0] level_ready[NUM_EGRESS];  // of the link VC being served
   logic vc1_en;
   logic [NUM_QUEUES-1:0] link_vc1;  // queues that use link VC1
+  logic [NUM_VC-1:0][NUM_CLS-1:0] in_flight;  // the grant in flight draws on this pool
   logic [NUM_VC-1:0][NUM_CLS-1:0] hdr_free;
+  logic [NUM_VC-1:0][NUM_CLS-1:0][DCRD_W-1:0] data_left;
+  logic [NUM_QUEUES-1:0] regrant[NUM_EGRESS];  // the candidate of the grant in flight
   logic serve_vc1;
 
   // ARBITRATION
@@ -130,13 +133,14 @@ module cps_tas
   assign weight = WEIGHTS;
 
   // CREDIT CHECK
-  // Only one free header credit is counted, not two, so a queue that shares its link VC and class
-  // with the grant in flight waits a cycle. This also keeps the in-flight candidate from being
-  // granted again.
+  // The report shows accepts from the next cycle on, so the grant in flight is taken off its pool
+  // here. Its own candidate is not granted again before its queue head moves on.
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_pool_vc
     for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_pool_cls
-      assign hdr_free[vc][cls] = crd.hdr_avail[vc][cls] != '0 && !(gnt.gnt_valid && gnt.gnt_cls == cls_e'(cls)
-          && (gnt.gnt_vc == 1'(vc) || !vc1_en));
+      assign in_flight[vc][cls] = gnt.gnt_valid && gnt.gnt_cls == cls_e'(cls) && (gnt.gnt_vc == 1'(vc) || !vc1_en);
+      assign hdr_free[vc][cls] = crd.hdr_avail[vc][cls] > HCRD_W'(in_flight[vc][cls]);
+      assign data_left[vc][cls] = !in_flight[vc][cls] ? crd.data_avail[vc][cls]
+          : (crd.data_avail[vc][cls] > gnt.gnt_dcrd) ? crd.data_avail[vc][cls] - gnt.gnt_dcrd : '0;
     end
   end
 
@@ -146,8 +150,10 @@ module cps_tas
         localparam int Queue = vc * NUM_CLS + cls;
         assign elig[ingress][Queue] = cand[ingress].elig[EGRESS][vc][cls];
         assign desc[ingress][Queue] = cand[ingress].desc[EGRESS][vc][cls];
-        assign ready[ingress][Queue] = elig[ingress][Queue] && hdr_free[vc][cls]
-            && desc[ingress][Queue].data_credits <= crd.data_avail[vc][cls];
+        assign regrant[ingress][Queue] = gnt.gnt_valid && gnt.gnt_src == PORT_W'(ingress) && gnt.gnt_vc == 1'(vc)
+            && gnt.gnt_cls == cls_e'(cls);
+        assign ready[ingress][Queue] = elig[ingress][Queue] && !regrant[ingress][Queue] && hdr_free[vc][cls]
+            && desc[ingress][Queue].data_credits <= data_left[vc][cls];
       end
     end
   end

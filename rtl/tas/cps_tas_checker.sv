@@ -29,6 +29,7 @@ module cps_tas_checker
   logic      [    PORT_W-1:0]                           last_src;
   logic                                                 last_vc;
   cls_e                                                 last_cls;
+  logic      [    DCRD_W-1:0]                           last_dcrd;
 
   for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_ingress
     for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
@@ -39,14 +40,17 @@ module cps_tas_checker
     end
   end
 
-  // Eligible VC1 candidates with credits in a pool that the grant in flight leaves alone
+  // Eligible VC1 candidates with credits beside the grant in flight
   always_comb begin
     link_vc1_ready = 1'b0;
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
       for (int cls = 0; cls < NUM_CLS; cls++) begin
         if (vc1_en && elig[ingress][1][cls] && crd.hdr_avail[1][cls] != '0
             && desc[ingress][1][cls].data_credits <= crd.data_avail[1][cls]
-            && !(gnt.gnt_valid && gnt.gnt_vc && gnt.gnt_cls == cls_e'(cls))) begin
+            && !(gnt.gnt_valid && gnt.gnt_vc && gnt.gnt_cls == cls_e'(cls)
+            && (crd.hdr_avail[1][cls] < HCRD_W'(2) || gnt.gnt_src == PORT_W'(ingress)
+            || (DCRD_W + 1)'(desc[ingress][1][cls].data_credits) + (DCRD_W + 1)'(gnt.gnt_dcrd)
+               > (DCRD_W + 1)'(crd.data_avail[1][cls])))) begin
           link_vc1_ready = 1'b1;
         end
       end
@@ -65,6 +69,7 @@ module cps_tas_checker
     last_src         <= gnt.gnt_src;
     last_vc          <= gnt.gnt_vc;
     last_cls         <= gnt.gnt_cls;
+    last_dcrd        <= gnt.gnt_dcrd;
   end
 
   a_grant_allowed :
@@ -87,9 +92,12 @@ module cps_tas_checker
   assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid && last_valid |->
       !(gnt.gnt_src == last_src && gnt.gnt_vc == last_vc && gnt.gnt_cls == last_cls));
 
+  // A grant that follows one of the same pool fits beside it in the credits reported when it was picked
   a_credit_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid && last_valid |->
-      !(gnt.gnt_cls == last_cls && (gnt.gnt_vc == last_vc || !vc1_en_q)));
+  assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid && last_valid
+      && gnt.gnt_cls == last_cls && (gnt.gnt_vc == last_vc || !vc1_en_q) |->
+      hdr_avail_q[gnt.gnt_vc][gnt.gnt_cls] >= HCRD_W'(2)
+      && (DCRD_W + 1)'(gnt.gnt_dcrd) + (DCRD_W + 1)'(last_dcrd) <= (DCRD_W + 1)'(data_avail_q[gnt.gnt_vc][gnt.gnt_cls]));
 
   a_vc1_first :
   assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid && !(gnt.gnt_vc && vc1_en_q) |->
