@@ -173,47 +173,134 @@ Crossbar: cps_xbar
 ------------------
 
 Matching is grant and accept. Every stream accepts at most one grant a cycle
-(round robin over the egresses that granted it) and declines the others
-(``gnt_acc`` low).
+and declines the others (``gnt_acc`` low). Connections run at one beat a
+cycle into the egress buffer of ``cps_tx``, so a connection holds its stream
+and its egress only for the TLP's beats at fabric rate.
 
 - Each stream has a queue of at most two accepted TLPs. It may accept when
   its queue is empty, or when it holds one TLP that has started and has at
-  most ``ACC_TAIL`` beats left to send. So every stream has at most one TLP
-  that has not started, and the TLP ahead of it is already moving, which
-  keeps the matching free of deadlock.
+  most ``ACC_TAIL`` beats left to send.
 - Each egress has a queue of at most ``EGQ_DEPTH`` accepted TLPs and says
-  ``may_grant`` while that queue, with the grant in flight, has room and the
-  beats still to send on it are at most ``GNT_TAIL``.
-- A stream's TLP has started once its beat 0 has passed the mux. A stream
-  takes a grant only from an egress that will be free no later than the
-  stream itself, and at most two beats after it, so neither side waits long
-  for the other.
+  ``may_grant`` while that queue has room, the beats still to pass its mux
+  are at most ``GNT_TAIL``, and the egress buffer has room for one more TLP.
+  Grants therefore overlap the tail of the TLP ahead, and back-to-back TLPs
+  through an egress leave no idle cycle at its mux.
+- Buffer room comes from ``cps_tx`` as ``beat_room`` and ``tlp_room``
+  (registered, accepts show from the next cycle). The egress subtracts the
+  grant in flight and keeps room for a TLP of the largest size plus one abort
+  beat, because the scheduler picks after it answers. The local sink takes a
+  beat every cycle and has no buffer room to check.
+- A stream takes a grant only from an egress whose beats still to pass the
+  mux are at most the stream's own remaining beats plus ``STREAM_WAIT``
+  (8), so a stream rarely waits for an egress that is busy with other
+  streams. An egress may wait for a stream instead, since its buffer covers
+  the gap. In the small build the ingress has VC1 data credits for about one
+  TLP of a class (``VC1_SCARCE``), so a VC1 stream there takes a grant from
+  any egress and its partner can send the next VC1 TLP sooner.
+- Among the grants it may take, a stream prefers egresses whose buffer room
+  is at least ``HUNGRY_ROOM`` (less than two largest TLPs reserved), then
+  goes round robin.
 - A TLP moves when it is at the front of both its stream's and its egress's
   queue. The egress mux is set from the egress queue front; beats go through
   an input register (parity check), the mux and an output register (parity
   check) to the egress interface.
-- At the accept, the crossbar tells the egress (``cps_egress_if.acc_*``) so
-  that ``cps_tx`` consumes the credits, and the ingress
-  (``cps_accept_if``) so that the buffer pops its queue head.
+- At the accept, the crossbar tells the egress (``cps_egress_if.acc_*``,
+  which carries the TLP's beats too) so that ``cps_tx`` consumes the credits
+  and reserves buffer room, and the ingress (``cps_accept_if``) so that the
+  buffer pops its queue head.
+- The input registers of the streams are arrays with a slot for every stream
+  number (``{port, vc}``), and the source resets are widened to every port
+  number, so the mux never reads past an array's end.
 - Parity: a header (descriptor or header lane) parity error found before the
   sop beat leaves ends the TLP as a single abort beat; a payload error in beat
   0 poisons the TLP (``desc.ep`` set, descriptor parity updated); a later
   error ends the TLP with ``abort``. Errors are reported on ``cps_event_if``.
 
+The matching cannot deadlock. Every stream and every egress serve their TLPs
+in accept order, and an egress grants only with buffer room reserved for the
+TLP, so the egress interface never holds back a TLP that enters the buffer.
+The oldest accepted TLP is therefore at the front of both its queues and
+moves one beat a cycle once its data is in the ingress buffer. A stream has
+at most one TLP that has not started, behind one that is already moving.
+
 Egress: cps_tx
 --------------
 
-- CREDITS_CONSUMED per link VC and type, advanced at the accept and given
-  back when a TLP ends with ``abort`` or is dropped. ``cps_credit_if`` is
-  computed from the registered counters and the partner's limits with the
-  base specification's modular test, or reports all credits while the
-  partner's limit is infinite or the link is down.
-- Last-hop parity check, EP patch (bit 14 of header dword 0, lane 0 of the
-  sop beat) with an incremental parity update, skid buffer for ``tx_ready``.
-- A TLP whose sop has not left is dropped on abort; one whose sop has left
-  ends with ``tx_nullify`` on an ``tx_eop`` beat.
-- While the link is down, TLPs are sunk; a non-posted request's header goes
-  to ``cps_cfg`` on ``cps_hdr_if`` for a UR completion.
+``cps_tx`` sits between the crossbar and the TX stream. Every TLP whose
+credits were consumed goes through its egress buffer, and the last-hop check
+acts where the buffer is read.
+
+========================== ========================= ==========================================
+unit                       contents                  size (large, small)
+========================== ========================= ==========================================
+``cps_tx_credit``          CREDITS_CONSUMED, records ``EGRESS_BUFFER_TLPS`` (16) records
+                           of accepted TLPs
+``cps_tx_buffer``          register file, bypass,    ``EGRESS_BUFFER_BEATS`` (64, 128) beats,
+                           read-ahead queue          queue of 4
+records in ``cps_tx``      one per buffered TLP      ``EGRESS_BUFFER_TLPS`` (16)
+========================== ========================= ==========================================
+
+- Credits. CREDITS_CONSUMED per link VC and type advance at the accept.
+  ``cps_credit_if`` reports free header credits as a count clipped to
+  ``HCRD_W`` bits and free data credits clipped to ``DCRD_W`` bits, computed
+  from the next counter values with the base specification's modular test.
+  It reports all ones while the partner's limit is infinite or the link is
+  down. Accepts count from two cycles after the link comes up.
+- Reservation. The accept reserves the TLP's beats plus one (an ingress
+  nullify can end a TLP with an extra abort beat) and one record. Beats are
+  released as they leave the buffer, the rest of the reservation when the
+  TLP's last beat leaves, and all of it when a TLP is sunk at the input.
+  ``beat_room`` and ``tlp_room`` report what is left.
+- Entry. A TLP enters the buffer when its credits were consumed and the link
+  is up at its sop. Its record (link VC, class, data credits, beats, ``hdr4``,
+  ``ep``, source port and dword count) is written from the accept record in
+  ``cps_tx_credit`` and the descriptor at the sop. The beat is stored with its
+  lane parity, its abort flag and the result of the descriptor parity check.
+- Buffer. The register file (``cps_ram_1r1w``, one write and one read a
+  cycle, one beat a word) sits behind a bypass into a four-beat read-ahead
+  queue of flops. A beat goes straight to the queue while the register file
+  and its read are empty, so an empty buffer adds one cycle. A read is issued
+  only when the queue has room for it even if nothing is popped, which keeps
+  ``tx_ready`` off the register file's read enable.
+- Last-hop check at the buffer output. A header error drops the TLP; a
+  payload error in beat 0 sets EP (bit 14 of header dword 0, lane 0 of the sop
+  beat) and mends the bad lanes' parity, and the EP patch updates lane 0's
+  parity from the bit it changes; a later error ends the TLP with a
+  ``tx_nullify`` beat and drops the rest.
+- Abort. A TLP whose abort beat is already in the buffer when its sop reaches
+  the output is dropped whole. One that aborts after its sop has passed the
+  output ends with ``tx_nullify`` on a ``tx_eop`` beat with no dword.
+- Give-back. A dropped or nullified TLP gives back the credits in its record,
+  never the ones its header claims. A link going down clears the charged bit
+  of every record, so no give-back crosses a link-up.
+- Output register. The checked beat is registered and held for ``tx_ready``.
+  Data registers load only with valid beats.
+- Link down. While ``link_up`` is low every beat in the buffer and output
+  register leaves without reaching TX, and every TLP that reaches ``cps_tx``
+  is sunk at the input. A good non-posted request is handed to ``cps_cfg`` on
+  ``cps_hdr_if`` for a UR completion once its end has arrived good, whether
+  it was sunk at the input or in the buffer. Only one whose sop has already
+  left on TX is not. The request's header carries the EP patch. The output
+  side has the UR slot first, and only the beat that hands a request over
+  waits for it.
+
+Outputs on the egress state:
+
+======================= ============ ======================================================
+port                    width        meaning
+======================= ============ ======================================================
+``idle``                1            no TLP accepted for the port is unfinished in
+                                     ``cps_tx`` (accept record, buffer or output register)
+``backlog_dw``          12           dwords (header and payload) of TLPs accepted and not
+                                     yet on the link; a TLP counts an upper bound from its
+                                     accept and its exact size from its sop
+``beat_room``           8 (large 7)  buffer beats no accepted TLP has reserved
+``tlp_room``            5            records no accepted TLP has reserved
+======================= ============ ======================================================
+
+``cps_top`` carries ``idle`` and ``backlog_dw`` on ``egress_idle`` and
+``egress_backlog_dw``, and the room on ``egress_beat_room`` and
+``egress_tlp_room`` to the crossbar.
 
 Configuration: cps_cfg
 ----------------------
@@ -235,9 +322,9 @@ Latency budget
 
 First header beat at the RX pins in cycle T, idle queues.
 
-====== ===============================================
+====== ============================================================================
 cycle  work
-====== ===============================================
+====== ============================================================================
 T+1    input register
 T+2    decode and checks
 T+3    route stage 1
@@ -249,5 +336,6 @@ T+8    accept, pop, head store read address
 T+9    head store read data, stream offers beat 0
 T+10   crossbar input register
 T+11   crossbar output register
-T+12   cps_tx output register, first beat at the TX pins
-====== ===============================================
+T+12   egress buffer bypass into the read-ahead queue
+T+13   last-hop check, EP patch, cps_tx output register, first beat at the TX pins
+====== ============================================================================

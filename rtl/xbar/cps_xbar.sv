@@ -5,9 +5,12 @@ module cps_xbar
     parameter int ACC_TAIL = MAX_TLP_BEATS - 1,
     parameter int GNT_TAIL = 2 * MAX_TLP_BEATS,
     parameter int EGQ_DEPTH = 4,
+    parameter int STREAM_WAIT = 8,
+    parameter int HUNGRY_ROOM = EGRESS_BUFFER_BEATS - 2 * MAX_TLP_BEATS,
     localparam int NUM_STREAMS = NUM_EGRESS * NUM_VC,
     localparam int STREAM_W = $clog2(NUM_STREAMS),
-    localparam int STREAM_SLOTS = 1 << STREAM_W
+    localparam int STREAM_SLOTS = 1 << STREAM_W,
+    localparam int BACKLOG_W = $clog2(EGQ_DEPTH * (MAX_TLP_BEATS + 1) + 1)
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -34,6 +37,8 @@ module cps_xbar
   logic [NUM_EGRESS-1:0][BEATS_W-1:0] gnt_beats;
   logic [NUM_EGRESS-1:0] gnt_acc;
   logic [NUM_EGRESS-1:0] may_grant;
+  logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] backlog;
+  logic [NUM_EGRESS-1:0] hungry;
   logic [STREAM_W-1:0] gnt_stream[NUM_EGRESS];
 
   // MATCHING
@@ -60,6 +65,9 @@ module cps_xbar
   logic [NUM_EGRESS-1:0][1:0] report_valid;
   logic [NUM_EGRESS-1:0][1:0][127:0] report_hdr;
   logic [NUM_EGRESS-1:0][1:0] report_ack;
+
+  // Ingress VC1 data credits that cover less than two maximum payloads of a class
+  localparam bit VC1_SCARCE = CRD_PD_VC1 < MAX_PAYLOAD_DW / 2 || CRD_CPLD_VC1 < MAX_PAYLOAD_DW / 2;
 
   // A stream is numbered by its port and VC side by side, in logic rather than integer arithmetic
   if (NUM_VC != 2) begin : g_two_vcs
@@ -100,7 +108,10 @@ module cps_xbar
     end
 
     cps_xbar_stream #(
-        .ACC_TAIL(ACC_TAIL)
+        .ACC_TAIL   (ACC_TAIL),
+        .STREAM_WAIT(STREAM_WAIT),
+        .ANY_EGRESS (stream % NUM_VC == 1 && VC1_SCARCE),
+        .BACKLOG_W  (BACKLOG_W)
     ) u_stream (
         .clk        (clk),
         .rst_n      (rst_n),
@@ -108,6 +119,8 @@ module cps_xbar
         .gnt_req    (gnt_req[stream]),
         .gnt_beats  (gnt_beats),
         .acc_win    (acc_win[stream]),
+        .egr_backlog(backlog),
+        .egr_hungry (hungry),
         .strm       (strm[stream]),
         .in_valid   (in_valid[stream]),
         .in_egress  (in_egress[stream]),
@@ -175,6 +188,8 @@ module cps_xbar
       assign room_tlps  = tlp_room[egress];
     end
 
+    assign hungry[egress] = room_beats >= BEAT_ROOM_W'(HUNGRY_ROOM);
+
     cps_xbar_egress #(
         .EGRESS   (egress),
         .GNT_TAIL (GNT_TAIL),
@@ -191,6 +206,7 @@ module cps_xbar
         .gnt_beats   (gnt_beats[egress]),
         .gnt_acc     (gnt_acc[egress]),
         .may_grant   (may_grant[egress]),
+        .backlog     (backlog[egress]),
         .beat_room   (room_beats),
         .tlp_room    (room_tlps),
         .in_valid    (in_valid),

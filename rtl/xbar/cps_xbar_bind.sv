@@ -11,5 +11,7 @@ bind cps_xbar cps_xbar_checker #(
     .egr      (egr),
     .err_event(err_event),
     .acc_win  (acc_win),
-    .gnt_acc  (gnt_acc)
+    .gnt_acc  (gnt_acc),
+    .beat_room(beat_room),
+    .tlp_room (tlp_room)
 );

@@ -16,8 +16,20 @@ module cps_xbar_checker
     cps_event_if.src     err_event,
 
     input logic [NUM_EGRESS-1:0] acc_win[NUM_STREAMS],
-    input logic [NUM_EGRESS-1:0] gnt_acc
+    input logic [NUM_EGRESS-1:0] gnt_acc,
+
+    input logic [BEAT_ROOM_W-1:0] beat_room[NUM_PORTS],
+    input logic [ TLP_ROOM_W-1:0] tlp_room [NUM_PORTS]
 );
+
+  // Every assertion waits until a reset has been seen, since nothing here starts from a known state
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      reset_seen <= 1'b1;
+    end
+  end
 
   localparam int STREAM_COUNT_W = 3;
   localparam int EGRESS_COUNT_W = $clog2(EGQ_DEPTH + 3);
@@ -53,31 +65,31 @@ module cps_xbar_checker
     end
 
     a_one_accept :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0(acc_win[stream]));
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $onehot0(acc_win[stream]));
 
     a_accept_in_reset :
-    assert property (@(posedge clk) disable iff (!rst_n) |acc_win[stream] |-> src_rst_n[Ingress]);
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) |acc_win[stream] |-> src_rst_n[Ingress]);
 
     a_stream_queue :
-    assert property (@(posedge clk) disable iff (!rst_n) stream_count[stream] <= STREAM_COUNT_W'(2));
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) stream_count[stream] <= STREAM_COUNT_W'(2));
 
     a_stream_unmatched :
-    assert property (@(posedge clk) disable iff (!rst_n || !src_rst_n[Ingress])
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n || !src_rst_n[Ingress])
         strm[stream].valid |-> stream_count[stream] != '0);
 
     a_accept_port :
-    assert property (@(posedge clk) disable iff (!rst_n) acc[Ingress].acc_valid[Vc] == |acc_win[stream]);
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) acc[Ingress].acc_valid[Vc] == |acc_win[stream]);
 
     for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_grant
       a_accept_names :
-      assert property (@(posedge clk) disable iff (!rst_n) acc_win[stream][egress] |->
+      assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) acc_win[stream][egress] |->
           gnt[egress].gnt_valid && gnt[egress].gnt_src == PORT_W'(Ingress) && gnt[egress].gnt_vc == 1'(Vc)
           && acc[Ingress].acc_egress[Vc] == PORT_W'(egress) && acc[Ingress].acc_cls[Vc] == gnt[egress].gnt_cls
           && acc[Ingress].acc_bcast[Vc] == gnt[egress].gnt_bcast);
     end
 
     c_second_tlp :
-    cover property (@(posedge clk) disable iff (!rst_n) |acc_win[stream] && stream_count[stream] == 1);
+    cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) |acc_win[stream] && stream_count[stream] == 1);
   end
 
   // EGRESS STREAMS
@@ -104,26 +116,47 @@ module cps_xbar_checker
     end
 
     a_acc_answers_grant :
-    assert property (@(posedge clk) disable iff (!rst_n) gnt_acc[egress] |-> gnt[egress].gnt_valid);
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) gnt_acc[egress] |-> gnt[egress].gnt_valid);
 
     a_acc_to_egress :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         egr[egress].acc_valid == (gnt[egress].gnt_valid && gnt_acc[egress]));
 
     a_acc_fields :
-    assert property (@(posedge clk) disable iff (!rst_n) egr[egress].acc_valid |->
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) egr[egress].acc_valid |->
         egr[egress].acc_vc == gnt[egress].gnt_vc && egr[egress].acc_cls == gnt[egress].gnt_cls
-        && egr[egress].acc_dcrd == gnt[egress].gnt_dcrd);
+        && egr[egress].acc_dcrd == gnt[egress].gnt_dcrd && egr[egress].acc_beats == gnt[egress].gnt_beats);
+
+    // A grant to an egress port was picked while its buffer had room for the largest TLP beside the
+    // grant then in flight
+    if (egress < NUM_PORTS) begin : g_room
+      logic [BEAT_ROOM_W-1:0] room_beats_q;
+      logic [ TLP_ROOM_W-1:0] room_tlps_q;
+      logic                   flight_q;
+      logic [    BEATS_W-1:0] flight_beats_q;
+
+      always_ff @(posedge clk) begin
+        room_beats_q   <= beat_room[egress];
+        room_tlps_q    <= tlp_room[egress];
+        flight_q       <= gnt[egress].gnt_valid;
+        flight_beats_q <= gnt[egress].gnt_beats;
+      end
+
+      a_grant_has_room :
+      assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) gnt[egress].gnt_valid |->
+          int'(room_beats_q) >= MAX_TLP_BEATS + 1 + (flight_q ? int'(flight_beats_q) + 1 : 0)
+          && int'(room_tlps_q) > int'(flight_q));
+    end
 
     a_egress_queue :
-    assert property (@(posedge clk) disable iff (!rst_n) egress_count[egress] <= EGRESS_COUNT_W'(EGQ_DEPTH + 1));
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) egress_count[egress] <= EGRESS_COUNT_W'(EGQ_DEPTH + 1));
 
     a_delivery_matched :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         egr[egress].valid && egr[egress].beat.sop |-> egress_count[egress] != '0);
 
     a_egress_hold :
-    assert property (@(posedge clk) disable iff (!rst_n) egr[egress].valid && !egr[egress].ready |=>
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) egr[egress].valid && !egr[egress].ready |=>
         egr[egress].valid && $stable(
         egr[egress].beat
     ) && $stable(
@@ -135,34 +168,34 @@ module cps_xbar_checker
     ));
 
     a_sop_opens :
-    assert property (@(posedge clk) disable iff (!rst_n) egr[egress].valid |->
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) egr[egress].valid |->
         egr[egress].beat.sop == !egr_open[egress]);
 
     a_abort_ends :
-    assert property (@(posedge clk) disable iff (!rst_n) egr[egress].valid && egr[egress].abort |->
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) egr[egress].valid && egr[egress].abort |->
         egr[egress].beat.eop);
 
     a_good_parity :
-    assert property (@(posedge clk) disable iff (!rst_n) egr[egress].valid && !egr[egress].abort |-> beat_parity_ok(
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) egr[egress].valid && !egr[egress].abort |-> beat_parity_ok(
         egr[egress].beat.data, egr[egress].beat.par, egr[egress].beat.dwen
     ) && egr[egress].desc_par == ^egr[egress].desc);
 
     a_desc_held :
-    assert property (@(posedge clk) disable iff (!rst_n)
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         egr[egress].valid && egr_open[egress] && !egr[egress].abort |-> egr[egress].desc == open_desc[egress]);
 
     c_abort_started :
-    cover property (@(posedge clk) disable iff (!rst_n) egr_send[egress] && egr[egress].abort && !egr[egress].beat.sop);
+    cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) egr_send[egress] && egr[egress].abort && !egr[egress].beat.sop);
 
     c_abort_single :
-    cover property (@(posedge clk) disable iff (!rst_n) egr_send[egress] && egr[egress].abort && egr[egress].beat.sop);
+    cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) egr_send[egress] && egr[egress].abort && egr[egress].beat.sop);
 
     c_back_to_back :
-    cover property (@(posedge clk) disable iff (!rst_n)
+    cover property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         egr_send[egress] && egr[egress].beat.eop ##1 egr_send[egress] && egr[egress].beat.sop);
   end
 
   a_event_kind :
-  assert property (@(posedge clk) disable iff (!rst_n) err_event.valid |-> err_event.kind == EV_INTERNAL);
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) err_event.valid |-> err_event.kind == EV_INTERNAL);
 
 endmodule

@@ -7,21 +7,23 @@ module cps_xbar_egress
     parameter int EGQ_DEPTH = 4,
     localparam int NUM_STREAMS = NUM_EGRESS * NUM_VC,
     localparam int STREAM_W = $clog2(NUM_STREAMS),
-    localparam int STREAM_SLOTS = 1 << STREAM_W
+    localparam int STREAM_SLOTS = 1 << STREAM_W,
+    localparam int BACKLOG_W = $clog2(EGQ_DEPTH * (MAX_TLP_BEATS + 1) + 1)
 ) (
     input logic                  clk,
     input logic                  rst_n,
     input logic [NUM_EGRESS-1:0] src_rst_n,
 
     // GRANT OF THIS EGRESS AND ITS ANSWER
-    input  logic               gnt_valid,
-    input  logic [ PORT_W-1:0] gnt_src,
-    input  logic               gnt_vc,
-    input  cls_e               gnt_cls,
-    input  logic [ DCRD_W-1:0] gnt_dcrd,
-    input  logic [BEATS_W-1:0] gnt_beats,
-    input  logic               gnt_acc,
-    output logic               may_grant,
+    input  logic                 gnt_valid,
+    input  logic [   PORT_W-1:0] gnt_src,
+    input  logic                 gnt_vc,
+    input  cls_e                 gnt_cls,
+    input  logic [   DCRD_W-1:0] gnt_dcrd,
+    input  logic [  BEATS_W-1:0] gnt_beats,
+    input  logic                 gnt_acc,
+    output logic                 may_grant,
+    output logic [BACKLOG_W-1:0] backlog,    // beats of matched TLPs not yet through the mux
 
     // EGRESS BUFFER ROOM, registered
     input logic [BEAT_ROOM_W-1:0] beat_room,
@@ -51,22 +53,20 @@ module cps_xbar_egress
 
   localparam int INDEX_W = (EGQ_DEPTH > 1) ? $clog2(EGQ_DEPTH) : 1;
   localparam int COUNT_W = $clog2(EGQ_DEPTH + 1);
-  localparam int BACKLOG_W = $clog2(EGQ_DEPTH * (MAX_TLP_BEATS + 1) + 1);
   localparam int SOURCE_SLOTS = 1 << PORT_W;
 
   // SOURCE RESETS, one slot for every port number
   logic      [SOURCE_SLOTS-1:0] source_rst_n;
-  logic      [   BACKLOG_W-1:0] backlog;  // beats of matched TLPs not yet through the mux
 
   // EGRESS QUEUE
   logic      [     COUNT_W-1:0] queue_count;
   logic      [     INDEX_W-1:0] head;
   logic      [     INDEX_W-1:0] tail;
-  logic      [      PORT_W-1:0] entry_src                                                 [EGQ_DEPTH];
+  logic      [      PORT_W-1:0] entry_src                                                [EGQ_DEPTH];
   logic      [   EGQ_DEPTH-1:0] entry_vc;
-  cls_e                         entry_cls                                                 [EGQ_DEPTH];
-  logic      [      DCRD_W-1:0] entry_dcrd                                                [EGQ_DEPTH];
-  logic      [     BEATS_W-1:0] entry_beats                                               [EGQ_DEPTH];
+  cls_e                         entry_cls                                                [EGQ_DEPTH];
+  logic      [      DCRD_W-1:0] entry_dcrd                                               [EGQ_DEPTH];
+  logic      [     BEATS_W-1:0] entry_beats                                              [EGQ_DEPTH];
   logic      [   EGQ_DEPTH-1:0] entry_orphan;  // its source was reset after the accept
   logic                         push;
   logic                         retire;

@@ -2,7 +2,10 @@
 module cps_xbar_stream
   import cps_pkg::*;
 #(
-    parameter int ACC_TAIL = MAX_TLP_BEATS - 1
+    parameter int ACC_TAIL = MAX_TLP_BEATS - 1,
+    parameter int STREAM_WAIT = 8,
+    parameter bit ANY_EGRESS = 1'b0,
+    parameter int BACKLOG_W = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,6 +15,10 @@ module cps_xbar_stream
     input  logic [NUM_EGRESS-1:0]              gnt_req,
     input  logic [NUM_EGRESS-1:0][BEATS_W-1:0] gnt_beats,
     output logic [NUM_EGRESS-1:0]              acc_win,
+
+    // BEATS EACH EGRESS HAS MATCHED AND NOT YET TAKEN
+    input logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] egr_backlog,
+    input logic [NUM_EGRESS-1:0]                egr_hungry,   // its buffer is low
 
     // BUFFER READ STREAM
     cps_stream_if.fabric strm,
@@ -49,8 +56,12 @@ module cps_xbar_stream
 
   // ACCEPT ARBITER
   logic                  may_accept;
+  logic [ BACKLOG_W-1:0] stream_left;
+  logic [NUM_EGRESS-1:0] timely;  // the egress takes the TLP within a few beats of the stream's turn
   logic [NUM_EGRESS-1:0] request;
   logic [NUM_EGRESS-1:0] request_high;
+  logic [NUM_EGRESS-1:0] request_hungry;
+  logic [NUM_EGRESS-1:0] pool;
   logic [NUM_EGRESS-1:0] prio_mask;  // egresses at or after the round-robin pointer
   logic                  accept;
   logic [    PORT_W-1:0] accept_egress;
@@ -82,11 +93,24 @@ module cps_xbar_stream
   assign may_accept = src_rst_n && (queue_count == '0 ||
                       (queue_count == COUNT_W'(1) && front_started && front_left <= BEATS_W'(ACC_TAIL)));
 
-  // Any egress that grants has buffer room for the TLP, so the stream takes a grant from whichever
-  // egress its round robin favours.
-  assign request = gnt_req & {NUM_EGRESS{may_accept}};
-  assign request_high = request & prio_mask;
-  assign acc_win = lowest_one((|request_high) ? request_high : request);
+  // Every egress that grants has buffer room for the TLP, so only the stream can be left waiting,
+  // for an egress still taking earlier TLPs from other streams. Where the ingress has credits for
+  // about one VC1 TLP of a class, its VC1 stream waits for any egress, because the partner sends the
+  // next VC1 TLP only once this one has been read.
+  assign stream_left = (queue_count == '0) ? '0 : BACKLOG_W'(front_left);
+
+  always_comb begin
+    for (int e = 0; e < NUM_EGRESS; e++) begin
+      timely[e] = ANY_EGRESS || egr_backlog[e] <= stream_left + BACKLOG_W'(STREAM_WAIT);
+    end
+  end
+
+  assign request = gnt_req & timely & {NUM_EGRESS{may_accept}};
+  // Egresses whose buffers run low come first, so streams are not spent on egresses already well fed
+  assign request_hungry = request & egr_hungry;
+  assign pool = (|request_hungry) ? request_hungry : request;
+  assign request_high = pool & prio_mask;
+  assign acc_win = lowest_one((|request_high) ? request_high : pool);
   assign accept = |acc_win;
 
   always_comb begin
