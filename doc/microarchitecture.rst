@@ -191,12 +191,13 @@ and its egress only for the TLP's beats at fabric rate.
   beat, because the scheduler picks after it answers. The local sink takes a
   beat every cycle and has no buffer room to check.
 - A stream takes a grant only from an egress whose beats still to pass the
-  mux are at most the stream's own remaining beats plus ``STREAM_WAIT``
-  (8), so a stream rarely waits for an egress that is busy with other
-  streams. An egress may wait for a stream instead, since its buffer covers
-  the gap. In the small build the ingress has VC1 data credits for about one
-  TLP of a class (``VC1_SCARCE``), so a VC1 stream there takes a grant from
-  any egress and its partner can send the next VC1 TLP sooner.
+  mux are at most the stream's own remaining beats plus ``STREAM_WAIT`` (8),
+  so a stream seldom waits for an egress that is busy with other streams.
+  The egress may in turn wait for the stream, but only while the beats it has
+  matched or buffered are at least the stream's remaining beats, so its link
+  stays busy meanwhile. In the small build the ingress has VC1 data credits
+  for about one TLP of a class (``VC1_SCARCE``), so a VC1 stream there takes a
+  grant from any egress and its partner can send the next VC1 TLP sooner.
 - Among the grants it may take, a stream prefers egresses whose buffer room
   is at least ``HUNGRY_ROOM`` (less than two largest TLPs reserved), then
   goes round robin.

@@ -10,7 +10,8 @@ module cps_xbar
     localparam int NUM_STREAMS = NUM_EGRESS * NUM_VC,
     localparam int STREAM_W = $clog2(NUM_STREAMS),
     localparam int STREAM_SLOTS = 1 << STREAM_W,
-    localparam int BACKLOG_W = $clog2(EGQ_DEPTH * (MAX_TLP_BEATS + 1) + 1)
+    localparam int BACKLOG_W = $clog2(EGQ_DEPTH * (MAX_TLP_BEATS + 1) + 1),
+    localparam int RESERVE_W = BEAT_ROOM_W > BACKLOG_W ? BEAT_ROOM_W : BACKLOG_W
 ) (
     input logic                  clk,
     input logic                  rst_n,
@@ -39,6 +40,7 @@ module cps_xbar
   logic [NUM_EGRESS-1:0] may_grant;
   logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] backlog;
   logic [NUM_EGRESS-1:0] hungry;
+  logic [NUM_EGRESS-1:0][RESERVE_W-1:0] reserved;  // beats matched or in the egress buffer
   logic [STREAM_W-1:0] gnt_stream[NUM_EGRESS];
 
   // MATCHING
@@ -111,27 +113,29 @@ module cps_xbar
         .ACC_TAIL   (ACC_TAIL),
         .STREAM_WAIT(STREAM_WAIT),
         .ANY_EGRESS (stream % NUM_VC == 1 && VC1_SCARCE),
-        .BACKLOG_W  (BACKLOG_W)
+        .BACKLOG_W  (BACKLOG_W),
+        .RESERVE_W  (RESERVE_W)
     ) u_stream (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .src_rst_n  (src_rst_n[stream/NUM_VC]),
-        .gnt_req    (gnt_req[stream]),
-        .gnt_beats  (gnt_beats),
-        .acc_win    (acc_win[stream]),
-        .egr_backlog(backlog),
-        .egr_hungry (hungry),
-        .strm       (strm[stream]),
-        .in_valid   (in_valid[stream]),
-        .in_egress  (in_egress[stream]),
-        .in_beat    (in_beat[stream]),
-        .in_desc    (in_desc[stream]),
-        .in_desc_par(in_desc_par[stream]),
-        .in_abort   (in_abort[stream]),
-        .in_lane_err(in_lane_err[stream]),
-        .in_desc_err(in_desc_err[stream]),
-        .in_take    (in_take[stream]),
-        .in_cut     (in_cut[stream])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .src_rst_n   (src_rst_n[stream/NUM_VC]),
+        .gnt_req     (gnt_req[stream]),
+        .gnt_beats   (gnt_beats),
+        .acc_win     (acc_win[stream]),
+        .egr_backlog (backlog),
+        .egr_hungry  (hungry),
+        .egr_reserved(reserved),
+        .strm        (strm[stream]),
+        .in_valid    (in_valid[stream]),
+        .in_egress   (in_egress[stream]),
+        .in_beat     (in_beat[stream]),
+        .in_desc     (in_desc[stream]),
+        .in_desc_par (in_desc_par[stream]),
+        .in_abort    (in_abort[stream]),
+        .in_lane_err (in_lane_err[stream]),
+        .in_desc_err (in_desc_err[stream]),
+        .in_take     (in_take[stream]),
+        .in_cut      (in_cut[stream])
     );
   end
 
@@ -182,10 +186,16 @@ module cps_xbar
     // The local sink has entries of its own and takes a beat every cycle
     if (egress == LOCAL_PORT) begin : g_local
       assign room_beats = BEAT_ROOM_W'(EGRESS_BUFFER_BEATS);
-      assign room_tlps  = TLP_ROOM_W'(EGRESS_BUFFER_TLPS);
+      assign room_tlps = TLP_ROOM_W'(EGRESS_BUFFER_TLPS);
+      assign reserved[egress] = RESERVE_W'(backlog[egress]);
     end else begin : g_port
+      logic [RESERVE_W-1:0] buffer_used;
+
+      // Matched beats are reserved in the buffer too, unless no buffer stands behind the port
       assign room_beats = beat_room[egress];
-      assign room_tlps  = tlp_room[egress];
+      assign room_tlps = tlp_room[egress];
+      assign buffer_used = RESERVE_W'(EGRESS_BUFFER_BEATS) - RESERVE_W'(beat_room[egress]);
+      assign reserved[egress] = (buffer_used > RESERVE_W'(backlog[egress])) ? buffer_used : RESERVE_W'(backlog[egress]);
     end
 
     assign hungry[egress] = room_beats >= BEAT_ROOM_W'(HUNGRY_ROOM);

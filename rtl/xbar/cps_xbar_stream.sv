@@ -5,7 +5,8 @@ module cps_xbar_stream
     parameter int ACC_TAIL = MAX_TLP_BEATS - 1,
     parameter int STREAM_WAIT = 8,
     parameter bit ANY_EGRESS = 1'b0,
-    parameter int BACKLOG_W = 8
+    parameter int BACKLOG_W = 8,
+    parameter int RESERVE_W = 8
 ) (
     input logic clk,
     input logic rst_n,
@@ -19,6 +20,7 @@ module cps_xbar_stream
     // BEATS EACH EGRESS HAS MATCHED AND NOT YET TAKEN
     input logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] egr_backlog,
     input logic [NUM_EGRESS-1:0]                egr_hungry,   // its buffer is low
+    input logic [NUM_EGRESS-1:0][RESERVE_W-1:0] egr_reserved, // beats matched or in its buffer
 
     // BUFFER READ STREAM
     cps_stream_if.fabric strm,
@@ -93,15 +95,17 @@ module cps_xbar_stream
   assign may_accept = src_rst_n && (queue_count == '0 ||
                       (queue_count == COUNT_W'(1) && front_started && front_left <= BEATS_W'(ACC_TAIL)));
 
-  // Every egress that grants has buffer room for the TLP, so only the stream can be left waiting,
-  // for an egress still taking earlier TLPs from other streams. Where the ingress has credits for
-  // about one VC1 TLP of a class, its VC1 stream waits for any egress, because the partner sends the
-  // next VC1 TLP only once this one has been read.
+  // A stream takes a grant from an egress that will be free within a few beats of the stream's
+  // turn, so the stream seldom waits. The egress may wait for the stream as long as what it has
+  // matched and buffered keeps its link busy meanwhile. Where the ingress has credits for about
+  // one VC1 TLP of a class, its VC1 stream takes any grant, because the partner sends the next
+  // VC1 TLP only once this one has been read.
   assign stream_left = (queue_count == '0) ? '0 : BACKLOG_W'(front_left);
 
   always_comb begin
     for (int e = 0; e < NUM_EGRESS; e++) begin
-      timely[e] = ANY_EGRESS || egr_backlog[e] <= stream_left + BACKLOG_W'(STREAM_WAIT);
+      timely[e] = ANY_EGRESS || (egr_backlog[e] <= stream_left + BACKLOG_W'(STREAM_WAIT)
+          && RESERVE_W'(stream_left) <= egr_reserved[e]);
     end
   end
 

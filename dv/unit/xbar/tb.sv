@@ -378,6 +378,7 @@ module tb;
   int unsigned tx_expect[NUM_PORTS][$];  // TLPs out of the egress, in order
   bit tx_open[NUM_PORTS];
   longint nullified;
+  longint dropped_whole;  // aborted at the egress interface and never shown on TX
   longint hop_faults;
   longint down_start[$];  // link-down windows of the port: first cycle down
   longint down_end[$];  // and first cycle up again
@@ -588,6 +589,12 @@ module tb;
       result |= link_down_at(when);
     end
     return port == DOWN_PORT && result;
+  endfunction
+
+  // A TLP that ended with abort at the egress interface is dropped whole when the abort is in the
+  // egress buffer before its sop leaves it
+  function automatic bit may_drop(int unsigned id);
+    return tlps[id].egr_beats >= 0 && !tlps[id].hop_fault;
   endfunction
 
   // Beat of a TLP on TX: as stored, with the EP bit set where it was poisoned
@@ -801,11 +808,16 @@ module tb;
             if (tx_open[port] && !may_sink(tx_id[port], port)) begin
               fail($sformatf("port %0d: TLP %0d cut short on TX", port, tx_id[port]));
             end
-            while (tx_expect[port].size() != 0 && !tlps[tx_expect[port][0]].tx_seen && may_sink(
+            while (tx_expect[port].size() != 0 && !tlps[tx_expect[port][0]].tx_seen && (may_sink(
                 tx_expect[port][0], port
-            ) && !tx_matches(
+            ) || may_drop(
+                tx_expect[port][0]
+            )) && !tx_matches(
                 tx_expect[port][0], port
             )) begin
+              if (may_drop(tx_expect[port][0])) begin
+                dropped_whole++;
+              end
               void'(tx_expect[port].pop_front());
             end
             if (tx_expect[port].size() == 0) begin
@@ -1161,8 +1173,26 @@ module tb;
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int index = 0; index < tx_expect[port].size(); index++) begin
-        if (!may_sink(tx_expect[port][index], port)) begin
+        if (may_drop(tx_expect[port][index])) begin
+          dropped_whole++;
+        end else if (!may_sink(tx_expect[port][index], port)) begin
           fail($sformatf("port %0d: TLP %0d left the egress and never went out on TX", port, tx_expect[port][index]));
+        end
+      end
+    end
+    // Every accepted TLP has finished, so each egress port is idle with its whole buffer free
+    if (tput) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (tx_idle[port] !== 1'b1 || tx_backlog_dw[port] != '0 || int'(tx_beat_room[port]) != EGRESS_BUFFER_BEATS
+            || int'(tx_tlp_room[port]) != EGRESS_BUFFER_TLPS) begin
+          fail($sformatf(
+               "port %0d ends with idle %0b, %0d dwords of backlog, room for %0d beats and %0d TLPs",
+               port,
+               tx_idle[port],
+               tx_backlog_dw[port],
+               tx_beat_room[port],
+               tx_tlp_room[port]
+               ));
         end
       end
     end
@@ -1202,6 +1232,7 @@ module tb;
     credits        = tput && $test$plusargs("credits");
     next_down      = longint'(WARMUP);
     nullified      = 0;
+    dropped_whole  = 0;
     hop_faults     = 0;
     sunk           = 0;
     urs            = 0;
@@ -1301,8 +1332,8 @@ module tb;
     end
     if (credits) begin
       $display(
-          "xbar: egress ports: %0d nullified on TX, %0d requests sunk, %0d UR requests, %0d faults on the last hop",
-          nullified, sunk, urs, hop_faults);
+          "xbar: egress ports: %0d nullified on TX, %0d dropped whole, %0d requests sunk, %0d UR requests, %0d faults on the last hop",
+          nullified, dropped_whole, sunk, urs, hop_faults);
     end
     if (credits && (vc1_tlps == 0 || credit_stalls == 0 || nullified == 0 || urs == 0)) begin
       fail($sformatf(
