@@ -121,7 +121,7 @@ module cps_tx
   logic pay0_err;
   logic late_err;
   logic drop_start;  // the TLP at the head is dropped whole
-  logic sink_start;  // or sunk
+  logic sink_start;  // the TLP at the head is sunk
   logic end_bad;
   logic discard;
   logic pop;
