@@ -263,10 +263,10 @@ records in ``cps_tx``      one per buffered TLP      ``EGRESS_BUFFER_TLPS`` (16)
   and its read are empty, so an empty buffer adds one cycle. A read is issued
   only when the queue has room for it even if nothing is popped, which keeps
   ``tx_ready`` off the register file's read enable.
-- Last-hop check at the buffer output. A header error drops the TLP; a
+- Last-hop check at the buffer output. A header error drops the TLP. A
   payload error in beat 0 sets EP (bit 14 of header dword 0, lane 0 of the sop
   beat) and mends the bad lanes' parity, and the EP patch updates lane 0's
-  parity from the bit it changes; a later error ends the TLP with a
+  parity from the bit it changes. A later error ends the TLP with a
   ``tx_nullify`` beat and drops the rest.
 - Abort. A TLP whose abort beat is already in the buffer when its sop reaches
   the output is dropped whole. One that aborts after its sop has passed the
@@ -277,8 +277,8 @@ records in ``cps_tx``      one per buffered TLP      ``EGRESS_BUFFER_TLPS`` (16)
 - Output register. The checked beat is registered and held for ``tx_ready``.
   Data registers load only with valid beats.
 - Link down. While ``link_up`` is low every beat in the buffer and output
-  register leaves without reaching TX, and every TLP that reaches ``cps_tx``
-  is sunk at the input. A good non-posted request is handed to ``cps_cfg`` on
+  register leaves without reaching TX, and every TLP whose sop reaches
+  ``cps_tx`` is sunk at the input. A good non-posted request is handed to ``cps_cfg`` on
   ``cps_hdr_if`` for a UR completion once its end has arrived good, whether
   it was sunk at the input or in the buffer. Only one whose sop has already
   left on TX is not. The request's header carries the EP patch. The output
@@ -293,8 +293,8 @@ port                    width        meaning
 ``idle``                1            no TLP accepted for the port is unfinished in
                                      ``cps_tx`` (accept record, buffer or output register)
 ``backlog_dw``          12           dwords (header and payload) of TLPs accepted and not
-                                     yet on the link; a TLP counts an upper bound from its
-                                     accept and its exact size from its sop
+                                     yet on the link, an upper bound from the accept and
+                                     the exact size from the sop
 ``beat_room``           8 (large 7)  buffer beats no accepted TLP has reserved
 ``tlp_room``            5            records no accepted TLP has reserved
 ======================= ============ ======================================================
