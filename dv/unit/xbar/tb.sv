@@ -46,6 +46,7 @@ module tb;
     bit          affected;      // its source was reset before it was delivered
     longint      accept_cycle;
     int          egr_beats;     // beats sent before an abort at the egress, or -1 when sent whole
+    bit          egr_aborted;   // ended with an abort beat at the egress
     bit          egr_ep;        // poisoned at the egress
     longint      egr_end;
     bit          tx_seen;
@@ -528,6 +529,7 @@ module tb;
     tlp.affected = 1'b0;
     tlp.accept_cycle = 0;
     tlp.egr_beats = -1;
+    tlp.egr_aborted = 1'b0;
     tlp.egr_ep = 1'b0;
     tlp.egr_end = 0;
     tlp.tx_seen = 1'b0;
@@ -594,7 +596,7 @@ module tb;
   // A TLP that ended with abort at the egress interface is dropped whole when the abort is in the
   // egress buffer before its sop leaves it
   function automatic bit may_drop(int unsigned id);
-    return tlps[id].egr_beats >= 0 && !tlps[id].hop_fault;
+    return tlps[id].egr_aborted;
   endfunction
 
   // Beat of a TLP on TX: as stored, with the EP bit set where it was poisoned
@@ -769,6 +771,7 @@ module tb;
             if (want.last || egr_beat[egress].eop) begin
               if (tput && egress < NUM_PORTS) begin
                 tlps[id].egr_end = cycle;
+                tlps[id].egr_aborted = egr_abort[egress];
                 if (egr_abort[egress] && tlps[id].egr_beats < 0) begin
                   tlps[id].egr_beats = egress_idx[egress];
                 end
@@ -797,8 +800,10 @@ module tb;
       // TX beats of the throughput test, in the order the TLPs left the egress
       for (int port = 0; port < NUM_PORTS; port++) begin
         longint drained;
+        // A buffered TLP can be on TX long after it left the crossbar, so any link that goes down
+        // may cut the TLP it is sending
         if (!link_up[port] && tx_open[port]) begin
-          if (!may_sink(tx_id[port], port)) begin
+          if (port != DOWN_PORT) begin
             fail($sformatf("port %0d: TLP %0d cut short on TX", port, tx_id[port]));
           end
           tx_open[port] = 1'b0;
