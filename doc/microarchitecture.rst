@@ -271,6 +271,13 @@ records in ``cps_tx``      one per buffered TLP      ``EGRESS_BUFFER_TLPS`` (16)
 - Abort. A TLP whose abort beat is already in the buffer when its sop reaches
   the output is dropped whole. One that aborts after its sop has passed the
   output ends with ``tx_nullify`` on a ``tx_eop`` beat with no dword.
+- Ingress link down. ``cps_tx`` takes ``src_down``, set while a port's link
+  state is ``LINK_DOWN``. From the next cycle a TLP received on that port is
+  dropped whole if its sop has not passed the output, and otherwise ends with
+  ``tx_nullify`` at its next beat there, even when all of it is already in the
+  buffer. So no TLP in flight from a port that went down leaves as good data
+  later than the beat in the output register. A Secondary Bus Reset alone does
+  not do this, because the TLPs it leaves in the buffer are whole.
 - Give-back. A dropped or nullified TLP gives back the credits in its record,
   never the ones its header claims. A link going down clears the charged bit
   of every record, so no give-back crosses a link-up.
@@ -300,8 +307,8 @@ port                    width        meaning
 ======================= ============ ======================================================
 
 ``cps_top`` carries ``idle`` and ``backlog_dw`` on ``egress_idle`` and
-``egress_backlog_dw``, and the room on ``egress_beat_room`` and
-``egress_tlp_room`` to the crossbar.
+``egress_backlog_dw``, the room on ``egress_beat_room`` and
+``egress_tlp_room`` to the crossbar, and ``src_down`` from ``ingress_down``.
 
 Configuration: cps_cfg
 ----------------------

@@ -143,6 +143,11 @@ module cps_top
   logic [BACKLOG_DW_W-1:0] egress_backlog_dw[NUM_PORTS];
   logic [ BEAT_ROOM_W-1:0] egress_beat_room [NUM_PORTS];
   logic [  TLP_ROOM_W-1:0] egress_tlp_room  [NUM_PORTS];
+  logic [   NUM_PORTS-1:0] ingress_down;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ingress_down
+    assign ingress_down[port] = link_state[port] == LINK_DOWN;
+  end
 
   // PORT SLICES
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -199,6 +204,7 @@ module cps_top
         .clk        (clk),
         .rst_n      (pcie_rst_n),
         .link_up    (port_up[port]),
+        .src_down   (ingress_down),
         .idle       (egress_idle[port]),
         .backlog_dw (egress_backlog_dw[port]),
         .beat_room  (egress_beat_room[port]),

@@ -7,6 +7,7 @@ module cps_tx
     input logic clk,
     input logic rst_n,
     input logic link_up,
+    input logic [NUM_PORTS-1:0] src_down,  // the link of the ingress port is down
 
     // EGRESS STATE
     output logic                    idle,        // no accepted TLP is unfinished here
@@ -42,6 +43,7 @@ module cps_tx
   localparam int RECORDS = EGRESS_BUFFER_TLPS;
   localparam int RECORD_W = $clog2(RECORDS);
   localparam int RECORD_COUNT_W = $clog2(RECORDS + 1);
+  localparam int SOURCE_SLOTS = 1 << PORT_W;
 
   // Beat as the buffer holds it
   typedef struct packed {
@@ -107,12 +109,15 @@ module cps_tx
   record_t record[RECORDS];
   logic [RECORDS-1:0] record_charged;
   logic [RECORDS-1:0] record_aborted;  // its end beat arrived with abort
+  logic [RECORDS-1:0] record_orphan;  // the link of its ingress port went down
+  logic [SOURCE_SLOTS-1:0] source_down;  // one slot for every port number, the local source never goes down
   logic [RECORD_W-1:0] record_head;
   logic [RECORD_W-1:0] record_tail;
   logic [RECORD_COUNT_W-1:0] record_count;
   record_t rec;
   logic rec_charged;
   logic rec_aborted;
+  logic rec_orphan;
 
   // LAST-HOP CHECK AT THE BUFFER OUTPUT
   logic [BEAT_DW-1:0] lane_err;
@@ -311,9 +316,14 @@ module cps_tx
   // RECORDS
   // Give-back comes from these records, never from a header that may have failed its check.
   // A link that goes down clears every charged bit, so no give-back crosses a link-up.
+  // A TLP whose ingress link goes down is dropped, or nullified if it has started, even when all of
+  // it is already in the buffer, because TLPs in flight from a port that goes down must not leave
+  // as good data.
+  assign source_down = {{(SOURCE_SLOTS - NUM_PORTS) {1'b0}}, src_down};
   assign rec = record[record_head];
   assign rec_charged = record_charged[record_head];
   assign rec_aborted = record_aborted[record_head];
+  assign rec_orphan = record_orphan[record_head];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -322,11 +332,19 @@ module cps_tx
       record_count   <= '0;
       record_charged <= '0;
       record_aborted <= '0;
+      record_orphan  <= '0;
     end else begin
+      // A slot written this cycle takes its new flags, whatever the source of its old TLP
+      for (int index = 0; index < RECORDS; index++) begin
+        if (source_down[record[index].src]) begin
+          record_orphan[index] <= 1'b1;
+        end
+      end
       if (push && egr.beat.sop) begin
         record_tail                 <= record_tail + RECORD_W'(1);
         record_charged[record_tail] <= 1'b1;
         record_aborted[record_tail] <= egr.abort;
+        record_orphan[record_tail]  <= 1'b0;
       end else if (push && egr.abort) begin
         record_aborted[record_tail-RECORD_W'(1)] <= 1'b1;
       end
@@ -362,11 +380,12 @@ module cps_tx
   assign pay0_err = !head.aborted && head.beat.sop && !hdr_err && |(lane_err & ~hdr_mask);
   assign late_err = !head.aborted && !head.beat.sop && (head.desc_err || |lane_err);
 
-  // A TLP whose abort is already in the buffer when its sop reaches the output is dropped whole.
-  // One that aborts later has started, so it ends nullified.
-  assign drop_start = head.aborted || hdr_err || rec_aborted;
+  // A TLP whose abort beat is already in the buffer when its sop reaches the output is dropped
+  // whole. One that aborts later has started, so it ends nullified, at its abort beat, or at its
+  // next beat once its ingress link is down.
+  assign drop_start = head.aborted || hdr_err || rec_aborted || rec_orphan;
   assign sink_start = !rec_charged || !link_up;
-  assign end_bad = !head.beat.sop && (head.aborted || late_err);
+  assign end_bad = !head.beat.sop && (head.aborted || late_err || rec_orphan);
   assign discard = head_valid && (head.beat.sop ? drop_start : drop_q);
   assign pop = discard || (head_valid && out_free);
   assign give_valid = pop && rec_charged && (head.beat.sop ? drop_start : !drop_q && end_bad);

@@ -48,5 +48,6 @@ bind cps_tx cps_tx_checker #(
     .late_err      (late_err),
     .head_abort    (head.aborted),
     .drop_q        (drop_q),
-    .next_nullify  (next_beat.nullify)
+    .next_nullify  (next_beat.nullify),
+    .rec_orphan    (rec_orphan)
 );

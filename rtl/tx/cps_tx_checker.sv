@@ -58,7 +58,8 @@ module cps_tx_checker
     input logic late_err,
     input logic head_abort,
     input logic drop_q,
-    input logic next_nullify
+    input logic next_nullify,
+    input logic rec_orphan
 );
 
   // Every assertion waits until a reset has been seen, since nothing here starts from a known state
@@ -237,6 +238,14 @@ module cps_tx_checker
   a_late_error_nullified :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
       pop && !discard && !head_sop && (late_err || head_abort) |-> next_nullify);
+
+  // A TLP from a port whose link went down never starts, and one that has started ends at once
+  a_orphan_not_started :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pop && head_sop && rec_orphan |-> discard);
+
+  a_orphan_ends :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      pop && !head_sop && rec_orphan |-> discard || next_nullify);
 
   a_dropped_tail_discarded :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) pop && drop_q && !head_sop |-> discard);

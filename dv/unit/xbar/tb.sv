@@ -296,6 +296,7 @@ module tb;
         .clk       (clk),
         .rst_n     (tx_rst_n),
         .link_up   (link_up[port]),
+        .src_down  (~src_rst_n[NUM_PORTS-1:0]),
         .idle      (tx_idle[port]),
         .backlog_dw(tx_backlog_dw[port]),
         .beat_room (tx_beat_room[port]),
