@@ -138,8 +138,8 @@ The switch keeps CREDITS_CONSUMED per VC and type and starts a TLP only when
 the partner's limit allows it by the base specification's modular test, or
 the partner's credit for that type is infinite. A TLP that ends nullified on
 ``tx_*`` is not counted, as the partner does not count it. The limits are
-read in every cycle while the link is up, and the counters restart at zero
-whenever the link goes down.
+read in every cycle while the port is reported up (see Link-down flush), and
+the counters restart at zero whenever the link goes down.
 
 Virtual channels
 ----------------
@@ -357,6 +357,77 @@ reset, taken when its link goes down.
 - The first cycle in which a slice is out of reset, ``rx_ready`` and
   ``rx_fc_valid`` are high, and a beat offered in that cycle is taken. The
   first APB access after ``rst_n`` rises completes normally.
+
+Link-down flush
+~~~~~~~~~~~~~~~
+
+A port is *reported up* to the rest of the switch only once its link is up
+and the switch holds no TLP for it from before the link went down. A port
+that is not reported up is treated as down even while its ``link_state``
+is L0.
+
+- A port stops being reported up in the first cycle in which its slice is in
+  reset, that is while ``link_state`` is 0 or ``link_rst_req`` is high.
+- It is reported up again once all of the following have held for 8
+  consecutive cycles: its slice is out of reset, no ingress queue and no
+  entry of the local sink or source holds a TLP for it, and no TLP accepted
+  for it is unfinished in the crossbar or in its egress buffer. When the
+  switch holds nothing for the port, it is reported up 10 cycles after
+  ``link_state`` leaves 0.
+- While a port is not reported up, ``tx_valid`` is low on it. Every TLP
+  queued to it, accepted for it or routed to it is flushed: posted requests
+  and completions are discarded, and non-posted requests are completed with
+  UR as below. Its receive side works normally from the first cycle in which
+  its slice is out of reset.
+- A TLP is routed against the reported state of its egress in its route
+  stage. A TLP whose first beat arrives at ``rx_*`` within 4 cycles of a
+  change of that state may be treated either way.
+- A TLP queued to a port or accepted for it before its link went down never
+  leaves on that port, even when the link comes back before the TLP has been
+  flushed. Its credits are never counted in, or given back to,
+  CREDITS_CONSUMED after the port is reported up again. The first TLP sent
+  after the port is reported up is counted from zero against the partner's
+  new limits.
+
+A non-posted request flushed at a down port is completed by the switch with
+a completion of status UR unless its sop beat had been taken on ``tx_*``
+(``tx_valid`` and ``tx_ready``) before the link went down.
+
+- The completion goes to the port that received the request, never to the
+  down port. Its completer ID is that of the receiving port's function, and
+  its requester ID, tag, TC and attributes are those of the request. Byte
+  count and lower address are those of any UR completion from the switch.
+- The error is logged as Unsupported Request, with the request's header, in
+  the function of the receiving port.
+- A request whose receiving port's link went down first is discarded with
+  that port's slice and gets no completion.
+- The switch keeps flushed requests in entries of their own. Their
+  completions never wait for a configuration request, so a port is flushed
+  and reported up again while a configuration request waits for completion
+  space. The order between the completion of a flushed request and any
+  other completion made by the switch is free.
+
+The following cases show these rules at the pins.
+
+==================================== ==================================================
+case                                 outcome
+==================================== ==================================================
+link back before its queues drained  No TLP queued before the link went down leaves on
+                                     the port. Queued non-posted requests are
+                                     completed with UR, and TLPs routed to the port
+                                     before it is reported up are flushed the same way.
+reads in the egress buffer           When the link goes down, each read whose sop had
+                                     not been taken on ``tx_*`` is completed with UR
+                                     at its requester's port.
+configuration request waiting        A port that goes down while the local sink holds
+                                     a configuration request waiting for completion
+                                     space is flushed and reported up again without
+                                     waiting for that completion.
+512-byte write behind another TLP    A write accepted behind another TLP when its
+                                     egress goes down and comes back never leaves on
+                                     the port, and the partner's limits are never
+                                     exceeded after the port is reported up.
+==================================== ==================================================
 
 Parity and errors
 -----------------
