@@ -6,6 +6,8 @@ module cps_buf_checker
     parameter  int CELLS      = DATA_CELLS_VC0,
     parameter  int SPARES     = SPARE_TLPS_VC0,
     parameter  int FIFO_DEPTH = 4,
+    localparam int NUM_LISTS  = NUM_EGRESS * NUM_CLS + 1,
+    localparam int LIST_W     = $clog2(NUM_LISTS),
     localparam int ENTRY_W    = $clog2(ENTRIES),
     localparam int CELL_W     = $clog2(CELLS),
     localparam int SPARE_W    = $clog2(SPARES + 1),
@@ -66,6 +68,9 @@ module cps_buf_checker
     input logic                  bcast_valid,
     input logic [NUM_EGRESS-1:0] bcast_pending,
     input logic                  deq_killed,
+    input logic                  enq_valid,
+    input logic [    LIST_W-1:0] enq_list,
+    input logic [    LIST_W-1:0] acc_list,
 
     // STREAM
     input logic                 pop_valid,
@@ -74,6 +79,8 @@ module cps_buf_checker
     input logic                 tlp_free_valid,
     input logic                 tlp_free_ended,
     input logic      [FIFO_W:0] fifo_count,
+    input logic                 bypass,
+    input logic      [     1:0] tag_count,
     input logic                 strm_valid,
     input cps_beat_t            strm_beat,
     input cps_desc_t            strm_desc,
@@ -81,6 +88,14 @@ module cps_buf_checker
     input logic                 strm_abort,
     input logic                 strm_ready
 );
+  // Assertions wait for the first reset, because the state before it is random. The checker is
+  // never synthesized, so its flag may start from an initial value.
+  /* verilator lint_off PROCASSINIT */
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  /* verilator lint_on PROCASSINIT */
+
   logic               sop_in;
   logic               cont_in;
   logic [BEAT_DW-1:0] expected_dwen;
@@ -107,27 +122,27 @@ module cps_buf_checker
 
   // INGRESS PROTOCOL
   a_sop_when_closed :
-  assert property (@(posedge clk) disable iff (!rst_n) sop_in |-> !open_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sop_in |-> !open_valid)
   else $error("cps_buf: sop while a TLP of this VC is still open");
 
   a_beat_when_open :
-  assert property (@(posedge clk) disable iff (!rst_n) cont_in |-> open_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cont_in |-> open_valid)
   else $error("cps_buf: continuation beat with no open TLP");
 
   a_end_when_open :
-  assert property (@(posedge clk) disable iff (!rst_n) end_valid && !sop_in |-> open_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) end_valid && !sop_in |-> open_valid)
   else $error("cps_buf: end with no open TLP");
 
   a_beat_in_length :
-  assert property (@(posedge clk) disable iff (!rst_n) cont_in |-> open_beat < open_beats)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cont_in |-> open_beat < open_beats)
   else $error("cps_buf: beat past the descriptor's beat count");
 
   a_late_end_after_last_beat :
-  assert property (@(posedge clk) disable iff (!rst_n) end_valid && !wr_valid |-> open_beat == open_beats)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) end_valid && !wr_valid |-> open_beat == open_beats)
   else $error("cps_buf: end without a beat before every beat was written");
 
   a_eop_with_end :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_beat.eop == end_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_valid |-> wr_beat.eop == end_valid)
   else $error("cps_buf: eop beat without its end, or end on a beat without eop");
 
   // A TLP whose eop comes early or late carries the link's enables on its
@@ -137,73 +152,75 @@ module cps_buf_checker
   assign last_written = sop_in ? wr_desc.beats == BEATS_W'(1) : open_beat == open_beats - 1'b1;
 
   a_dwen :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       wr_valid && !(wr_beat.eop && end_status != END_GOOD) && !(last_written && !wr_beat.eop)
       |-> wr_beat.dwen == expected_dwen)
   else $error("cps_buf: dword enables do not match the descriptor");
 
   a_end_status :
-  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> end_status inside {END_GOOD, END_NULL, END_ERR})
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) end_valid |-> end_status inside {END_GOOD, END_NULL, END_ERR})
   else $error("cps_buf: unknown end status");
 
   a_desc_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) sop_in |-> wr_desc_par == desc_parity(wr_desc))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sop_in |-> wr_desc_par == desc_parity(wr_desc))
   else $error("cps_buf: descriptor parity error at the write");
 
   a_lane_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_beat.par == beat_parity(wr_beat.data))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_valid |-> wr_beat.par == beat_parity(
+      wr_beat.data
+  ))
   else $error("cps_buf: lane parity error at the write");
 
   a_desc_beats :
-  assert property (@(posedge clk) disable iff (!rst_n) sop_in |-> wr_desc.beats == beats_of(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sop_in |-> wr_desc.beats == beats_of(
       wr_desc.hdr4, wr_desc.len_dw, wr_desc.td
   ))
   else $error("cps_buf: descriptor beat count does not match its length");
 
   a_desc_egress :
-  assert property (@(posedge clk) disable iff (!rst_n) sop_in && !wr_desc.bcast |-> int'(wr_desc.egress) < NUM_EGRESS)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sop_in && !wr_desc.bcast |-> int'(wr_desc.egress) < NUM_EGRESS)
   else $error("cps_buf: descriptor names no egress");
 
   // FREE LISTS
   a_head_alloc_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) head_alloc |-> !head_free_empty)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_alloc |-> !head_free_empty)
   else $error("cps_buf: head entry allocated from an empty free list");
 
   a_cell_alloc_not_empty :
-  assert property (@(posedge clk) disable iff (!rst_n) cell_alloc |-> !cell_free_empty)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cell_alloc |-> !cell_free_empty)
   else $error("cps_buf: cell allocated from an empty free list");
 
   a_head_free_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(head_free_count) <= ENTRIES)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(head_free_count) <= ENTRIES)
   else $error("cps_buf: head free list holds more entries than exist");
 
   a_cell_free_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(cell_free_count) <= CELLS)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(cell_free_count) <= CELLS)
   else $error("cps_buf: cell free list holds more cells than exist");
 
   a_spare_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(spare_count) <= SPARES)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(spare_count) <= SPARES)
   else $error("cps_buf: more spares free than exist");
 
   a_walk_after_write :
-  assert property (@(posedge clk) disable iff (!rst_n) walk_push |-> !(pend_valid && pend_cell == walk_cell))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_push |-> !(pend_valid && pend_cell == walk_cell))
   else $error("cps_buf: killed TLP cell freed before its write");
 
   // STORE ACCESS
   a_single_pending_write :
-  assert property (@(posedge clk) disable iff (!rst_n) defer |-> !pend_live || write_pend)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) defer |-> !pend_live || write_pend)
   else $error("cps_buf: a second cell write pending");
 
   a_write_on_even :
-  assert property (@(posedge clk) disable iff (!rst_n) cell_write |-> !read_phase)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cell_write |-> !read_phase)
   else $error("cps_buf: data store write in a read cycle");
 
   a_read_on_odd :
-  assert property (@(posedge clk) disable iff (!rst_n) cell_read |-> read_phase)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cell_read |-> read_phase)
   else $error("cps_buf: data store read in a write cycle");
 
   a_head_read_not_written :
-  assert property (@(posedge clk) disable iff (!rst_n) head_read && head_alloc |-> head_read_entry != head_write_entry)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) head_read && head_alloc |-> head_read_entry != head_write_entry)
   else $error("cps_buf: head store read of the entry being written");
 
   // CREDIT RETURN
@@ -217,42 +234,42 @@ module cps_buf_checker
   end
 
   a_two_returns :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_count <= 4'd2)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ret_count <= 4'd2)
   else $error("cps_buf: more than two credit returns in a cycle");
 
   a_data_with_header :
-  assert property (@(posedge clk) disable iff (!rst_n) ret_hdr == '0 |-> ret_data == '0)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ret_hdr == '0 |-> ret_data == '0)
   else $error("cps_buf: data credits returned without a header");
 
   // QUEUES
   a_accept_queue :
-  assert property (@(posedge clk) disable iff (!rst_n) acc_valid && !acc_bcast |-> acc_queue_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acc_valid && !acc_bcast |-> acc_queue_valid)
   else $error("cps_buf: accept for an empty queue");
 
   a_accept_bcast :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acc_valid && acc_bcast |-> bcast_valid && bcast_pending[acc_egress])
   else $error("cps_buf: broadcast accept for a copy that is not pending");
 
   a_kill_without_accept :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_killed |-> !acc_valid)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) deq_killed |-> !acc_valid)
   else $error("cps_buf: self pop in a cycle with an accept");
 
   // STREAM
   a_two_tlps :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> slot_valid != 2'b11 || tlp_done)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop_valid |-> slot_valid != 2'b11 || tlp_done)
   else $error("cps_buf: accept while the stream holds two TLPs");
 
   a_free_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) tlp_free_valid |-> tlp_free_ended)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) tlp_free_valid |-> tlp_free_ended)
   else $error("cps_buf: TLP freed before its end arrived");
 
   a_fifo_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) int'(fifo_count) <= FIFO_DEPTH)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(fifo_count) <= FIFO_DEPTH)
   else $error("cps_buf: stream FIFO overflow");
 
   a_stream_hold :
-  assert property (@(posedge clk) disable iff (!rst_n) strm_valid && !strm_ready |=> strm_valid && $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) strm_valid && !strm_ready |=> strm_valid && $stable(
       strm_beat
   ) && $stable(
       strm_abort
@@ -264,7 +281,7 @@ module cps_buf_checker
   else $error("cps_buf: stream beat changed while stalled");
 
   a_desc_held :
-  assert property (@(posedge clk) disable iff (!rst_n) strm_valid && strm_ready && !strm_beat.eop |=> $stable(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) strm_valid && strm_ready && !strm_beat.eop |=> $stable(
       strm_desc
   ) && $stable(
       strm_desc_par
@@ -272,15 +289,33 @@ module cps_buf_checker
   else $error("cps_buf: stream descriptor changed inside a TLP");
 
   a_abort_is_eop :
-  assert property (@(posedge clk) disable iff (!rst_n) strm_valid && strm_abort |-> strm_beat.eop)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) strm_valid && strm_abort |-> strm_beat.eop)
   else $error("cps_buf: abort beat without eop");
 
   a_out_lane_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) strm_valid |-> strm_beat.par == beat_parity(strm_beat.data))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) strm_valid |-> strm_beat.par == beat_parity(
+      strm_beat.data
+  ))
   else $error("cps_buf: lane parity error at the stream");
 
   a_out_desc_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) strm_valid |-> strm_desc_par == desc_parity(strm_desc))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) strm_valid |-> strm_desc_par == desc_parity(
+      strm_desc
+  ))
   else $error("cps_buf: descriptor parity error at the stream");
+
+  // LIST INDEXES
+  a_enq_list_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) enq_valid |-> int'(enq_list) < NUM_LISTS)
+  else $error("enqueue names list %0d of %0d", enq_list, NUM_LISTS);
+
+  a_acc_list_in_range :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acc_valid |-> int'(acc_list) < NUM_LISTS)
+  else $error("accept names list %0d of %0d", acc_list, NUM_LISTS);
+
+  // The bypassed beat is always one of the fetched ones, so the shifted read stays in the tags.
+  a_bypass_has_tag :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) bypass |-> tag_count != '0)
+  else $error("bypass without a fetched beat");
 
 endmodule

@@ -259,13 +259,16 @@ module cps_buf_stream
   end
 
   // INCOMING BEATS
-  out_entry_t incoming[3];
+  // The fourth entry is always empty. It only lets the shift by the bypassed beat stay inside
+  // the array, because the push count leaves it unused.
+  out_entry_t incoming[4];
 
   always_comb begin
     for (int beat = 0; beat < 3; beat++) begin
       incoming[beat] = '0;
       {incoming[beat].beat.dwen, incoming[beat].beat.sop, incoming[beat].beat.eop} = tag_beat[beat];
     end
+    incoming[3] = '0;
     if (tag_head) begin
       {incoming[0].beat.par, incoming[0].beat.data} = head_read_beat;
       {incoming[1].beat.par, incoming[1].beat.data} = cell_read_data[BEAT_STORE_W-1:0];
@@ -316,7 +319,7 @@ module cps_buf_stream
   always_ff @(posedge clk) begin
     for (int beat = 0; beat < 3; beat++) begin
       if (2'(beat) < push_count) begin
-        fifo[fifo_write+FIFO_W'(beat)] <= incoming[beat+int'(bypass)];
+        fifo[fifo_write+FIFO_W'(beat)] <= incoming[2'(beat)+2'(bypass)];
       end
     end
   end

@@ -63,6 +63,7 @@ module cps_buf_voq
   localparam int NUM_LISTS = NUM_QUEUES + 1;
   localparam int BCAST_LIST = NUM_QUEUES;
   localparam int LIST_W = $clog2(NUM_LISTS);
+  localparam int LIST_SLOTS = 1 << LIST_W;  // every list index decodes to an entry
   localparam int COUNT_W = $clog2(ENTRIES + 1);
 
   // A killed head is popped only after it has shown killed for KILL_AGE
@@ -89,11 +90,11 @@ module cps_buf_voq
   endfunction
 
   // LIST STATE
-  logic      [   ENTRY_W-1:0] list_head      [ NUM_LISTS];
-  logic      [   ENTRY_W-1:0] list_tail      [ NUM_LISTS];
-  logic      [   COUNT_W-1:0] list_count     [ NUM_LISTS];
-  cps_desc_t                  list_desc      [ NUM_LISTS];
-  logic                       list_desc_par  [ NUM_LISTS];
+  logic      [   ENTRY_W-1:0] list_head      [LIST_SLOTS];
+  logic      [   ENTRY_W-1:0] list_tail      [LIST_SLOTS];
+  logic      [   COUNT_W-1:0] list_count     [LIST_SLOTS];
+  cps_desc_t                  list_desc      [LIST_SLOTS];
+  logic                       list_desc_par  [LIST_SLOTS];
   logic      [   ENTRY_W-1:0] next_entry     [   ENTRIES];
   logic      [           1:0] kill_age       [NUM_QUEUES];
   logic      [NUM_EGRESS-1:0] pending;
@@ -147,12 +148,12 @@ module cps_buf_voq
   assign kill_entry = list_head[kill_list];
 
   // LIST UPDATE
-  logic [NUM_LISTS-1:0] enq_here;
-  logic [NUM_LISTS-1:0] pop_here;
-  logic                 link_tail;
+  logic [LIST_SLOTS-1:0] enq_here;
+  logic [LIST_SLOTS-1:0] pop_here;
+  logic                  link_tail;
 
   always_comb begin
-    for (int list = 0; list < NUM_LISTS; list++) begin
+    for (int list = 0; list < LIST_SLOTS; list++) begin
       enq_here[list] = enq_valid && enq_list == LIST_W'(list);
       pop_here[list] = pop_list_valid && pop_list == LIST_W'(list);
     end
@@ -163,7 +164,7 @@ module cps_buf_voq
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int list = 0; list < NUM_LISTS; list++) begin
+      for (int list = 0; list < LIST_SLOTS; list++) begin
         list_head[list] <= '0;
         list_tail[list] <= '0;
         list_count[list] <= '0;
@@ -171,7 +172,7 @@ module cps_buf_voq
         list_desc_par[list] <= 1'b0;
       end
     end else begin
-      for (int list = 0; list < NUM_LISTS; list++) begin
+      for (int list = 0; list < LIST_SLOTS; list++) begin
         if (pop_here[list] && list_count[list] == COUNT_W'(1)) begin
           if (enq_here[list]) begin
             list_head[list] <= enq_entry;
