@@ -4,13 +4,16 @@ module cps_buf
 #(
     parameter int PORT = 0
 ) (
-    input logic                clk,
-    input logic                rst_n,
-          cps_ingress_if.store ing,
-          cps_voq_if.store     voq,
-          cps_accept_if.src    acc,
-          cps_stream_if.src    strm [NUM_VC]
+    input  logic                                 clk,
+    input  logic                                 rst_n,
+           cps_ingress_if.store                  ing,
+           cps_voq_if.store                      voq,
+           cps_accept_if.src                     acc,
+           cps_stream_if.src                     strm  [NUM_VC],
+    output logic                [NUM_EGRESS-1:0] queued           // some TLP here is still to be sent to the egress
 );
+
+  logic [NUM_VC-1:0][NUM_EGRESS-1:0] vc_queued;
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
     localparam int ENTRIES = vc == 0 ? HEAD_ENTRIES_VC0 : HEAD_ENTRIES_VC1;
@@ -81,6 +84,20 @@ module cps_buf
         .strm_ready   (strm[vc].ready)
     );
 
+    // QUEUES HOLDING A TLP PER EGRESS
+    logic [NUM_EGRESS-1:0] queued_here;
+
+    always_comb begin
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        queued_here[egress] = bcast_pending[egress];
+        for (int cls = 0; cls < NUM_CLS; cls++) begin
+          queued_here[egress] = queued_here[egress] || head_valid[egress][cls];
+        end
+      end
+    end
+
+    assign vc_queued[vc] = queued_here;
+
     // QUEUE STATE FOR THE ORDERING UNIT
     assign voq.enq_entry[vc] = HEAD_IDX_W'(enq_index);
     assign voq.bcast_entry[vc] = HEAD_IDX_W'(bcast_entry);
@@ -94,6 +111,45 @@ module cps_buf
         assign voq.head_stored[egress][vc][cls] = head_stored[egress][cls];
         assign voq.head_killed[egress][vc][cls] = head_killed[egress][cls];
       end
+    end
+  end
+
+  // TLP BEING RECEIVED
+  // A store-and-forward TLP is linked only at its eop, so the egress it was routed to is
+  // reported from its sop on.
+  logic                  receiving_q;
+  logic                  receiving_bcast_q;
+  logic [    PORT_W-1:0] receiving_egress_q;
+  logic [NUM_EGRESS-1:0] receiving_to;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      receiving_q <= 1'b0;
+    end else if (ing.wr_valid && ing.wr_beat.sop) begin
+      receiving_q <= !ing.end_valid;
+    end else if (ing.end_valid) begin
+      receiving_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ing.wr_valid && ing.wr_beat.sop) begin
+      receiving_bcast_q  <= ing.wr_desc.bcast;
+      receiving_egress_q <= ing.wr_desc.egress;
+    end
+  end
+
+  always_comb begin
+    for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+      receiving_to[egress] = receiving_q && (receiving_bcast_q ? egress != 0 && egress < NUM_PORTS
+                                                                  : receiving_egress_q == PORT_W'(egress));
+    end
+  end
+
+  always_comb begin
+    queued = receiving_to;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      queued = queued | vc_queued[vc];
     end
   end
 

@@ -14,6 +14,7 @@ module cps_cfg
     input  logic [NUM_PORTS-1:0][1:0] link_state,
     input  logic [NUM_PORTS-1:0]      port_up,
     output logic [NUM_PORTS-1:0]      sec_bus_reset,
+    output logic [NUM_PORTS-1:0]      local_queued,
 
     // APB
     input  logic        psel,
@@ -114,14 +115,22 @@ module cps_cfg
   assign route.fwd_block = '0;
 
   // LOCAL SINK
-  logic                    cpl_space;
-  logic                    link_valid;
-  link_req_t               link_req;
-  logic                    link_grant;
-  cfg_event_t              sink_event;
-  logic       [FUNC_W-1:0] sink_event_func;
-  cfg_event_t              flush_event;
-  logic       [FUNC_W-1:0] flush_event_func;
+  logic                       cpl_space;
+  logic                       link_valid;
+  link_req_t                  link_req;
+  logic                       link_grant;
+  cfg_event_t                 sink_event;
+  logic       [   FUNC_W-1:0] sink_event_func;
+  cfg_event_t                 flush_event;
+  logic       [   FUNC_W-1:0] flush_event_func;
+  logic                       record_valid;
+  cpl_info_t                  record_info;
+  logic       [   PORT_W-1:0] record_port;
+  logic                       record_ready;
+  logic       [NUM_PORTS-1:0] sink_queued;
+  logic       [NUM_PORTS-1:0] source_queued;
+
+  assign local_queued = sink_queued | source_queued;
 
   cps_cfg_sink u_sink (
       .clk             (clk),
@@ -133,6 +142,11 @@ module cps_cfg
       .link_valid      (link_valid),
       .link_req        (link_req),
       .link_grant      (link_grant),
+      .record_valid    (record_valid),
+      .record_info     (record_info),
+      .record_port     (record_port),
+      .record_ready    (record_ready),
+      .queued          (sink_queued),
       .sink_event      (sink_event),
       .sink_event_func (sink_event_func),
       .flush_event     (flush_event),
@@ -270,16 +284,24 @@ module cps_cfg
 
   // LOCAL SOURCE
   cps_cfg_source u_source (
-      .clk        (clk),
-      .pcie_rst_n (pcie_rst_n),
-      .cpl_reserve(link_grant),
-      .cpl_space  (cpl_space),
-      .cpl_valid  (cpl_valid),
-      .cpl        (cpl),
-      .tc_vc1     (tc_vc1_q),
-      .lcand      (lcand),
-      .lacc       (lacc),
-      .lstrm      (lstrm)
+      .clk             (clk),
+      .pcie_rst_n      (pcie_rst_n),
+      .cpl_reserve     (link_grant),
+      .cpl_space       (cpl_space),
+      .cpl_valid       (cpl_valid),
+      .cpl             (cpl),
+      .tc_vc1          (tc_vc1_q),
+      .record_valid    (record_valid),
+      .record_info     (record_info),
+      .record_port     (record_port),
+      .record_ready    (record_ready),
+      .captured_bus    (captured_bus[0]),
+      .captured_dev    (captured_dev[0]),
+      .upstream_sec_bus(func_bridge[0].sec_bus),
+      .queued          (source_queued),
+      .lcand           (lcand),
+      .lacc            (lacc),
+      .lstrm           (lstrm)
   );
 
 endmodule

@@ -22,17 +22,22 @@ module cps_cfg_checker
     input logic cpl_valid,
 
     // LOCAL SINK
-    input logic                                  lsink_valid,
-    input logic                                  lsink_sop,
-    input logic                                  lsink_eop,
-    input logic                                  lsink_ready,
-    input logic                                  lsink_acc_valid,
-    input logic [   NUM_CLS-1:0][SINK_CNT_W-1:0] sink_used,
-    input logic [SINK_CNT_W-1:0]                 np_count,
-    input logic [ NUM_PORTS-1:0]                 ur_valid,
-    input logic [ NUM_PORTS-1:0]                 ur_ready,
-    input logic [ NUM_PORTS-1:0][         127:0] ur_hdr,
-    input logic [ NUM_PORTS-1:0][    PORT_W-1:0] ur_port,
+    input logic                                       lsink_valid,
+    input logic                                       lsink_sop,
+    input logic                                       lsink_eop,
+    input logic                                       lsink_ready,
+    input logic                                       lsink_acc_valid,
+    input logic      [   NUM_CLS-1:0][SINK_CNT_W-1:0] sink_used,
+    input logic      [SINK_CNT_W-1:0]                 np_count,
+    input logic      [ NUM_PORTS-1:0]                 ur_valid,
+    input logic      [ NUM_PORTS-1:0]                 ur_ready,
+    input logic      [ NUM_PORTS-1:0][         127:0] ur_hdr,
+    input logic      [ NUM_PORTS-1:0][    PORT_W-1:0] ur_port,
+    input logic                                       record_valid,
+    input logic                                       record_ready,
+    input cpl_info_t                                  record_info,
+    input logic      [    PORT_W-1:0]                 record_port,
+    input logic                                       record_full,
 
     // LOCAL SOURCE
     input logic                      src_head_valid,
@@ -40,13 +45,18 @@ module cps_cfg_checker
     input logic                      src_head_vc,
     input logic      [CPL_CNT_W-1:0] src_count,
     input logic      [CPL_CNT_W-1:0] src_reserved,
+    input logic      [   PORT_W-1:0] src_record_egress,
+    input logic                      src_record_vc,
+    input logic      [   NUM_VC-1:0] src_pop_vc,
+    input logic      [   NUM_VC-1:0] src_record_pop_vc,
+    input logic                      src_record_slot  [NUM_EGRESS][NUM_VC],
     input logic      [   NUM_VC-1:0] acc_valid,
-    input logic      [   PORT_W-1:0] acc_egress     [    NUM_VC],
-    input cls_e                      acc_cls        [    NUM_VC],
-    input logic                      cand_elig      [NUM_EGRESS][NUM_VC][NUM_CLS],
+    input logic      [   PORT_W-1:0] acc_egress       [    NUM_VC],
+    input cls_e                      acc_cls          [    NUM_VC],
+    input logic                      cand_elig        [NUM_EGRESS][NUM_VC][NUM_CLS],
     input logic      [   NUM_VC-1:0] strm_valid,
     input logic      [   NUM_VC-1:0] strm_ready,
-    input cps_desc_t                 strm_desc      [    NUM_VC],
+    input cps_desc_t                 strm_desc        [    NUM_VC],
 
     // ROUTING COPY
     input cps_bridge_cfg_t func_bridge [NUM_PORTS],
@@ -115,6 +125,21 @@ module cps_cfg_checker
     assert property (disable iff (!pcie_rst_n) ur_valid[port] |-> ur_port[port] < PORT_W'(NUM_PORTS));
   end
 
+  // UR RECORDS
+  record_held :
+  assert property (disable iff (!pcie_rst_n) record_valid && !record_ready |=> record_valid && $stable(
+      {record_info, record_port}
+  ));
+
+  record_to_link_port :
+  assert property (disable iff (!pcie_rst_n) record_valid |-> record_port < PORT_W'(NUM_PORTS));
+
+  record_taken_only_with_room :
+  assert property (disable iff (!pcie_rst_n) record_full |-> ur_ready == '0);
+
+  record_completion_is_ur :
+  assert property (disable iff (!pcie_rst_n) record_valid |-> record_info.ur);
+
   // LOCAL SOURCE
   source_count_bound :
   assert property (disable iff (!pcie_rst_n) src_count <= src_reserved && src_reserved <= CPL_CNT_W'(CPL_ENTRIES));
@@ -123,12 +148,19 @@ module cps_cfg_checker
   assert property (disable iff (!pcie_rst_n) cpl_valid |-> src_count < src_reserved);
 
   source_single_pop :
-  assert property (disable iff (!pcie_rst_n) $onehot0(acc_valid));
+  assert property (disable iff (!pcie_rst_n) $onehot0(src_pop_vc) && $onehot0(src_record_pop_vc));
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_src_vc
     source_pop_matches_head :
-    assert property (disable iff (!pcie_rst_n) acc_valid[vc] && acc_cls[vc] == CLS_CPL |->
+    assert property (disable iff (!pcie_rst_n) src_pop_vc[vc] |->
         src_head_valid && src_head_egress == acc_egress[vc] && src_head_vc == 1'(vc));
+
+    source_pop_matches_record :
+    assert property (disable iff (!pcie_rst_n) src_record_pop_vc[vc] |->
+        record_valid && src_record_egress == acc_egress[vc] && src_record_vc == 1'(vc));
+
+    source_accept_is_completion :
+    assert property (disable iff (!pcie_rst_n) acc_valid[vc] |-> acc_cls[vc] == CLS_CPL);
 
     cps_desc_t desc;
     assign desc = strm_desc[vc];
@@ -162,8 +194,24 @@ module cps_cfg_checker
   source_withheld_after_pop :
   assert property (disable iff (!pcie_rst_n) source_pop |=> elig_flat == '0);
 
+  logic [NUM_EGRESS*NUM_VC*NUM_CLS-1:0] record_flat;
+
+  always_comb begin
+    for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        for (int cls = 0; cls < NUM_CLS; cls++) begin
+          record_flat[(egress*NUM_VC+vc)*NUM_CLS+cls] = src_record_slot[egress][vc] && cls == int'(CLS_CPL);
+        end
+      end
+    end
+  end
+
+  // One slot for the queue head and one for the UR record at most
   source_one_candidate :
-  assert property (disable iff (!pcie_rst_n) $onehot0(elig_flat));
+  assert property (disable iff (!pcie_rst_n) $onehot0(elig_flat & ~record_flat) && $onehot0(record_flat));
+
+  source_record_slot_eligible :
+  assert property (disable iff (!pcie_rst_n) (record_flat & ~elig_flat) == '0);
 
   // Nothing holds a completion back, neither the power state nor fwd_block of its egress.
   logic              head_waiting_q;
@@ -183,10 +231,27 @@ module cps_cfg_checker
   source_head_offered :
   assert property (disable iff (!pcie_rst_n) head_waiting_q |-> cand_elig[head_egress_q][head_vc_q][CLS_CPL]);
 
+  logic              record_waiting_q;
+  logic [PORT_W-1:0] record_egress_q;
+  logic              record_vc_q;
+
+  always_ff @(posedge clk) begin
+    if (!pcie_rst_n) begin
+      record_waiting_q <= 1'b0;
+    end else begin
+      record_waiting_q <= record_valid && !source_pop;
+    end
+    record_egress_q <= src_record_egress;
+    record_vc_q     <= src_record_vc;
+  end
+
+  source_record_offered :
+  assert property (disable iff (!pcie_rst_n) record_waiting_q |-> cand_elig[record_egress_q][record_vc_q][CLS_CPL]);
+
   // A completion is never offered in the cycle after it was queued, so the routing copy of a
   // configuration write has been updated before its completion can be granted.
   source_offer_after_route_copy :
-  assert property (disable iff (!pcie_rst_n) cpl_valid && src_count == '0 |=> elig_flat == '0);
+  assert property (disable iff (!pcie_rst_n) cpl_valid && src_count == '0 |=> (elig_flat & ~record_flat) == '0);
 
   // ROUTING COPY
   logic out_of_reset_q;

@@ -17,6 +17,15 @@ module cps_cfg_sink
     output link_req_t link_req,
     input  logic      link_grant,
 
+    // UR RECORDS TO THE LOCAL SOURCE
+    output logic                   record_valid,
+    output cpl_info_t              record_info,
+    output logic      [PORT_W-1:0] record_port,
+    input  logic                   record_ready,
+
+    // PORTS THAT QUEUED ENTRIES WILL COMPLETE TO
+    output logic [NUM_PORTS-1:0] queued,
+
     // ERROR EVENTS
     output cfg_event_t              sink_event,
     output logic       [FUNC_W-1:0] sink_event_func,
@@ -26,6 +35,9 @@ module cps_cfg_sink
 
   localparam int HDR_DW = 4;
   localparam int NP_PTR_W = $clog2(SINK_ENTRIES);
+  localparam int RECORDS = 8;  // flushed requests waiting for their UR completion
+  localparam int RECORD_PTR_W = $clog2(RECORDS);
+  localparam int RECORD_CNT_W = $clog2(RECORDS + 1);
 
   // CREDITS, one pool per class shared by both VCs
   // A class reports a free header only while two entries are free, because one grant may
@@ -185,11 +197,14 @@ module cps_cfg_sink
     end
   end
 
+  logic [SINK_ENTRIES-1:0] np_held_q;
+
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin
       np_wr_q    <= '0;
       np_rd_q    <= '0;
       np_count_q <= '0;
+      np_held_q  <= '0;
     end else begin
       if (np_push) begin
         np_wr_q <= np_wr_q + NP_PTR_W'(1);
@@ -198,6 +213,13 @@ module cps_cfg_sink
         np_rd_q <= np_rd_q + NP_PTR_W'(1);
       end
       np_count_q <= np_count_q + SINK_CNT_W'(np_push) - SINK_CNT_W'(np_pop);
+      for (int entry = 0; entry < SINK_ENTRIES; entry++) begin
+        if (np_push && np_wr_q == NP_PTR_W'(entry)) begin
+          np_held_q[entry] <= 1'b1;
+        end else if (np_pop && np_rd_q == NP_PTR_W'(entry)) begin
+          np_held_q[entry] <= 1'b0;
+        end
+      end
     end
   end
 
@@ -212,11 +234,7 @@ module cps_cfg_sink
   logic [NUM_PORTS-1:0]             ur_next_q;  // one-hot round-robin pointer
   logic [        127:0]             ur_pick_hdr;
   logic [   PORT_W-1:0]             ur_pick_port;
-  logic                             hold_valid_q;
-  logic                             hold_new_q;
-  logic [        127:0]             hold_hdr_q;
-  logic [   PORT_W-1:0]             hold_port_q;
-  logic                             hold_pop;
+  logic                             ur_take;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ur
     assign ur_valid[port]     = ur_req[port].valid;
@@ -244,62 +262,104 @@ module cps_cfg_sink
     end
   end
 
-  assign ur_ready = (!hold_valid_q && pcie_rst_n) ? ur_pick : '0;
+  // UR RECORDS
+  // Flushed requests have entries of their own and never use the register port, so their
+  // completions never wait for completion space that configuration requests hold.
+  cpl_info_t                    record_info_q  [RECORDS];
+  logic      [      PORT_W-1:0] record_port_q  [RECORDS];
+  logic      [RECORD_PTR_W-1:0] record_wr_q;
+  logic      [RECORD_PTR_W-1:0] record_rd_q;
+  logic      [RECORD_CNT_W-1:0] record_count_q;
+  logic      [     RECORDS-1:0] record_held_q;
+  logic                         record_pop;
+  logic                         record_full;
+
+  assign record_full = record_count_q == RECORD_CNT_W'(RECORDS);
+  assign ur_ready    = (!record_full && pcie_rst_n) ? ur_pick : '0;
+  assign ur_take    = |ur_ready;
+  assign record_pop = record_valid && record_ready;
+
+  always_ff @(posedge clk) begin
+    if (ur_take) begin
+      record_info_q[record_wr_q] <= ur_info(ur_pick_hdr);
+      record_port_q[record_wr_q] <= ur_pick_port;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin
-      hold_valid_q <= 1'b0;
-      hold_new_q   <= 1'b0;
-      ur_next_q    <= NUM_PORTS'(1);
+      record_wr_q    <= '0;
+      record_rd_q    <= '0;
+      record_count_q <= '0;
+      record_held_q  <= '0;
+      ur_next_q      <= NUM_PORTS'(1);
     end else begin
-      hold_new_q <= |ur_ready;
-      if (|ur_ready) begin
-        hold_valid_q <= 1'b1;
-        ur_next_q    <= {ur_pick[NUM_PORTS-2:0], ur_pick[NUM_PORTS-1]};
-      end else if (hold_pop) begin
-        hold_valid_q <= 1'b0;
+      if (ur_take) begin
+        record_wr_q <= record_wr_q + RECORD_PTR_W'(1);
+        ur_next_q   <= {ur_pick[NUM_PORTS-2:0], ur_pick[NUM_PORTS-1]};
+      end
+      if (record_pop) begin
+        record_rd_q <= record_rd_q + RECORD_PTR_W'(1);
+      end
+      record_count_q <= record_count_q + RECORD_CNT_W'(ur_take) - RECORD_CNT_W'(record_pop);
+      for (int entry = 0; entry < RECORDS; entry++) begin
+        if (ur_take && record_wr_q == RECORD_PTR_W'(entry)) begin
+          record_held_q[entry] <= 1'b1;
+        end else if (record_pop && record_rd_q == RECORD_PTR_W'(entry)) begin
+          record_held_q[entry] <= 1'b0;
+        end
       end
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (|ur_ready) begin
-      hold_hdr_q  <= ur_pick_hdr;
-      hold_port_q <= ur_pick_port;
-    end
-  end
+  assign record_valid = record_count_q != '0;
+  assign record_info  = record_info_q[record_rd_q];
+  assign record_port  = record_port_q[record_rd_q];
 
-  assign flush_event.valid = hold_new_q;
-  assign flush_event.kind  = EV_UR;
-  assign flush_event.hdr   = hold_hdr_q;
-  assign flush_event_func  = FUNC_W'(hold_port_q);
-
-  // LINK REQUEST, round robin between the queue and the held flushed request
-  logic      np_first_q;
-  logic      np_valid;
-  logic      choose_np;
-  link_req_t hold_req;
-
-  assign np_valid  = np_count_q != '0;
-  assign choose_np = np_valid && (!hold_valid_q || np_first_q);
-
-  always_comb begin
-    hold_req          = '0;
-    hold_req.cpl      = ur_info(hold_hdr_q);
-    hold_req.egress   = hold_port_q;
-    hold_req.acc.func = FUNC_W'(hold_port_q);
-  end
-
-  assign link_valid = (np_valid || hold_valid_q) && cpl_space;
-  assign link_req   = choose_np ? np_queue_q[np_rd_q] : hold_req;
-  assign np_pop     = link_grant && choose_np;
-  assign hold_pop   = link_grant && !choose_np;
+  // ERROR LOG OF A FLUSHED REQUEST
+  logic              flush_new_q;
+  logic [     127:0] flush_hdr_q;
+  logic [FUNC_W-1:0] flush_func_q;
 
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin
-      np_first_q <= 1'b1;
-    end else if (link_grant) begin
-      np_first_q <= !choose_np;
+      flush_new_q <= 1'b0;
+    end else begin
+      flush_new_q <= ur_take;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (ur_take) begin
+      flush_hdr_q  <= ur_pick_hdr;
+      flush_func_q <= FUNC_W'(ur_pick_port);
+    end
+  end
+
+  assign flush_event.valid = flush_new_q;
+  assign flush_event.kind  = EV_UR;
+  assign flush_event.hdr   = flush_hdr_q;
+  assign flush_event_func  = flush_func_q;
+
+  // LINK REQUEST
+  assign link_valid        = np_count_q != '0 && cpl_space;
+  assign link_req          = np_queue_q[np_rd_q];
+  assign np_pop            = link_grant;
+
+  // QUEUED COMPLETIONS PER PORT
+  always_comb begin
+    queued = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < SINK_ENTRIES; entry++) begin
+        if (np_held_q[entry] && np_queue_q[entry].egress == PORT_W'(port)) begin
+          queued[port] = 1'b1;
+        end
+      end
+      for (int entry = 0; entry < RECORDS; entry++) begin
+        if (record_held_q[entry] && record_port_q[entry] == PORT_W'(port)) begin
+          queued[port] = 1'b1;
+        end
+      end
     end
   end
 

@@ -13,6 +13,20 @@ module cps_cfg_source
     input  cpl_build_t              cpl,
     input  logic       [NUM_TC-1:0] tc_vc1,
 
+    // UR RECORDS FROM THE LOCAL SINK
+    input  logic                   record_valid,
+    input  cpl_info_t              record_info,
+    input  logic      [PORT_W-1:0] record_port,
+    output logic                   record_ready,
+
+    // COMPLETER IDS OF THE FUNCTIONS
+    input logic [7:0] captured_bus,
+    input logic [4:0] captured_dev,
+    input logic [7:0] upstream_sec_bus,
+
+    // PORTS THAT QUEUED COMPLETIONS GO TO
+    output logic [NUM_PORTS-1:0] queued,
+
     // CROSSBAR
     cps_cand_if.src   lcand,
     cps_accept_if.src lacc,
@@ -31,50 +45,53 @@ module cps_cfg_source
     logic                desc_par;
   } entry_t;
 
+  function automatic entry_t build_entry(input cpl_info_t info, input logic [15:0] completer_id,
+                                         input logic [PORT_W-1:0] egress, input logic with_data,
+                                         input logic [31:0] data, input logic [NUM_TC-1:0] vc1_of_tc);
+    entry_t entry;
+    entry.lanes = cpl_lanes(info, completer_id, with_data, data);
+    for (int lane = 0; lane < LANES; lane++) begin
+      entry.par[lane] = ^entry.lanes[32*lane+:32];
+    end
+    entry.dwen              = with_data ? 4'b1111 : 4'b0111;
+    entry.desc              = '0;
+    entry.desc.egress       = egress;
+    entry.desc.vc           = vc1_of_tc[info.tc];
+    entry.desc.cls          = CLS_CPL;
+    entry.desc.tc           = info.tc;
+    entry.desc.len_dw       = LEN_W'(with_data);
+    entry.desc.data_credits = data_credits_of(LEN_W'(with_data));
+    entry.desc.beats        = BEATS_W'(1);
+    entry.desc.ro           = info.attr[1];
+    entry.desc.ido          = info.attr[2];
+    entry.desc.id           = completer_id;
+    entry.desc.loc_op       = LOC_NONE;
+    entry.desc_par          = desc_parity(entry.desc);
+    return entry;
+  endfunction
+
   // BUILD
   entry_t new_entry;
 
-  always_comb begin
-    new_entry.lanes = cpl_lanes(cpl.info, cpl.completer_id, cpl.with_data, cpl.data);
-    for (int lane = 0; lane < LANES; lane++) begin
-      new_entry.par[lane] = ^new_entry.lanes[32*lane+:32];
-    end
-    new_entry.dwen              = cpl.with_data ? 4'b1111 : 4'b0111;
-    new_entry.desc              = '0;
-    new_entry.desc.egress       = cpl.egress;
-    new_entry.desc.vc           = tc_vc1[cpl.info.tc];
-    new_entry.desc.cls          = CLS_CPL;
-    new_entry.desc.tc           = cpl.info.tc;
-    new_entry.desc.len_dw       = LEN_W'(cpl.with_data);
-    new_entry.desc.data_credits = data_credits_of(LEN_W'(cpl.with_data));
-    new_entry.desc.beats        = BEATS_W'(1);
-    new_entry.desc.ro           = cpl.info.attr[1];
-    new_entry.desc.ido          = cpl.info.attr[2];
-    new_entry.desc.id           = cpl.completer_id;
-    new_entry.desc.loc_op       = LOC_NONE;
-    new_entry.desc_par          = desc_parity(new_entry.desc);
-  end
+  assign new_entry = build_entry(cpl.info, cpl.completer_id, cpl.egress, cpl.with_data, cpl.data, tc_vc1);
 
   // COMPLETION QUEUE
-  entry_t                 queue_q                                               [CPL_ENTRIES];
-  logic   [    PTR_W-1:0] wr_q;
-  logic   [    PTR_W-1:0] rd_q;
-  logic   [CPL_CNT_W-1:0] count_q;
-  logic   [CPL_CNT_W-1:0] reserved_q;  // queued plus still in the register port
-  logic                   head_valid;
-  entry_t                 head;
-  logic   [   NUM_VC-1:0] pop_vc;
-  logic                   pop;
+  entry_t                   queue_q                                               [CPL_ENTRIES];
+  logic   [CPL_ENTRIES-1:0] held_q;
+  logic   [      PTR_W-1:0] wr_q;
+  logic   [      PTR_W-1:0] rd_q;
+  logic   [  CPL_CNT_W-1:0] count_q;
+  logic   [  CPL_CNT_W-1:0] reserved_q;  // queued plus still in the register port
+  logic                     head_valid;
+  entry_t                   head;
+  logic   [     NUM_VC-1:0] pop_vc;
+  logic   [     NUM_VC-1:0] record_pop_vc;
+  logic                     pop;
 
   assign head_valid = count_q != '0;
   assign head       = queue_q[rd_q];
-
-  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_pop
-    assign pop_vc[vc] = lacc.acc_valid[vc] && lacc.acc_cls[vc] == CLS_CPL;
-  end
-
-  assign pop       = |pop_vc;
-  assign cpl_space = reserved_q < CPL_CNT_W'(CPL_ENTRIES);
+  assign pop        = |pop_vc;
+  assign cpl_space  = reserved_q < CPL_CNT_W'(CPL_ENTRIES);
 
   always_ff @(posedge clk) begin
     if (cpl_valid) begin
@@ -88,6 +105,7 @@ module cps_cfg_source
       rd_q       <= '0;
       count_q    <= '0;
       reserved_q <= '0;
+      held_q     <= '0;
     end else begin
       if (cpl_valid) begin
         wr_q <= wr_q + PTR_W'(1);
@@ -97,13 +115,53 @@ module cps_cfg_source
       end
       count_q    <= count_q + CPL_CNT_W'(cpl_valid) - CPL_CNT_W'(pop);
       reserved_q <= reserved_q + CPL_CNT_W'(cpl_reserve) - CPL_CNT_W'(pop);
+      for (int entry = 0; entry < CPL_ENTRIES; entry++) begin
+        if (cpl_valid && wr_q == PTR_W'(entry)) begin
+          held_q[entry] <= 1'b1;
+        end else if (pop && rd_q == PTR_W'(entry)) begin
+          held_q[entry] <= 1'b0;
+        end
+      end
     end
   end
 
-  // CANDIDATE
-  // The head is withheld for the cycle after a pop, so a grant never names a TLP that has left.
-  logic      elig_q      [NUM_EGRESS][NUM_VC][NUM_CLS];
+  // UR COMPLETION
+  // The completer is the function of the port that received the request.
+  logic   [15:0] record_completer;
+  entry_t        record_entry;
+
+  always_comb begin
+    if (record_port == '0) begin
+      record_completer = {captured_bus, captured_dev, 3'b000};
+    end else begin
+      record_completer = {upstream_sec_bus, 5'(record_port - PORT_W'(1)), 3'b000};
+    end
+  end
+
+  assign record_entry = build_entry(record_info, record_completer, record_port, 1'b0, '0, tc_vc1);
+  assign record_ready = |record_pop_vc;
+
+  // CANDIDATES
+  // Each head is offered in the slot of its egress and VC. When both heads name one slot, the
+  // one that did not go last is offered. Every head is withheld for the cycle after any pop, so
+  // a grant never names a TLP that has left, and an accept always answers the offer of the
+  // cycle before it.
+  logic      record_first_q;
+  logic      both_in_slot;
+  logic      offer_head;
+  logic      offer_record;
+  logic      any_pop;
+  logic      elig_q         [NUM_EGRESS][NUM_VC]                                  [NUM_CLS];
+  logic      record_slot_q  [NUM_EGRESS][NUM_VC];  // the slot offers the record
+  logic      record_taken_q [NUM_EGRESS][NUM_VC];  // offer that an accept answers
   cps_desc_t head_desc_q;
+  cps_desc_t record_desc_q;
+
+  assign any_pop = pop || record_ready;
+  assign both_in_slot = head_valid && record_valid && head.desc.egress == record_entry.desc.egress
+      && head.desc.vc == record_entry.desc.vc;
+  assign offer_head = head_valid && !any_pop && !(both_in_slot && record_first_q);
+  assign offer_record = record_valid && !any_pop && !(both_in_slot && !record_first_q);
 
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin
@@ -112,19 +170,34 @@ module cps_cfg_source
           for (int cls = 0; cls < NUM_CLS; cls++) begin
             elig_q[egress][vc][cls] <= 1'b0;
           end
+          record_slot_q[egress][vc]  <= 1'b0;
+          record_taken_q[egress][vc] <= 1'b0;
         end
       end
-      head_desc_q <= '0;
+      head_desc_q    <= '0;
+      record_desc_q  <= '0;
+      record_first_q <= 1'b1;
     end else begin
       for (int egress = 0; egress < NUM_EGRESS; egress++) begin
         for (int vc = 0; vc < NUM_VC; vc++) begin
+          logic head_here;
+          logic record_here;
+          head_here   = offer_head && head.desc.egress == PORT_W'(egress) && head.desc.vc == 1'(vc);
+          record_here = offer_record && record_entry.desc.egress == PORT_W'(egress) && record_entry.desc.vc == 1'(vc);
           for (int cls = 0; cls < NUM_CLS; cls++) begin
-            elig_q[egress][vc][cls] <= head_valid && !pop && (head.desc.egress == PORT_W'(egress))
-                && (head.desc.vc == 1'(vc)) && (cls == int'(CLS_CPL));
+            elig_q[egress][vc][cls] <= (head_here || record_here) && cls == int'(CLS_CPL);
           end
+          record_slot_q[egress][vc]  <= record_here;
+          record_taken_q[egress][vc] <= record_slot_q[egress][vc];
         end
       end
-      head_desc_q <= head.desc;
+      head_desc_q   <= head.desc;
+      record_desc_q <= record_entry.desc;
+      if (pop) begin
+        record_first_q <= 1'b1;
+      end else if (record_ready) begin
+        record_first_q <= 1'b0;
+      end
     end
   end
 
@@ -132,8 +205,40 @@ module cps_cfg_source
     for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_cand_vc
       for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cand_cls
         assign lcand.elig[egress][vc][cls]   = elig_q[egress][vc][cls];
-        assign lcand.desc[egress][vc][cls]   = head_desc_q;
+        assign lcand.desc[egress][vc][cls]   = record_slot_q[egress][vc] ? record_desc_q : head_desc_q;
         assign lcand.stored[egress][vc][cls] = 1'b1;
+      end
+    end
+  end
+
+  // ACCEPTS
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_pop
+    logic completion;
+    logic record;
+
+    assign completion = lacc.acc_valid[vc] && lacc.acc_cls[vc] == CLS_CPL;
+
+    always_comb begin
+      record = 1'b0;
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        if (lacc.acc_egress[vc] == PORT_W'(egress) && record_taken_q[egress][vc]) begin
+          record = 1'b1;
+        end
+      end
+    end
+
+    assign record_pop_vc[vc] = completion && record;
+    assign pop_vc[vc]        = completion && !record;
+  end
+
+  // QUEUED COMPLETIONS PER PORT
+  always_comb begin
+    queued = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      for (int entry = 0; entry < CPL_ENTRIES; entry++) begin
+        if (held_q[entry] && queue_q[entry].desc.egress == PORT_W'(port)) begin
+          queued[port] = 1'b1;
+        end
       end
     end
   end
@@ -145,14 +250,16 @@ module cps_cfg_source
     logic stream_rd_q;
     logic [1:0] stream_count_q;
     logic stream_pop;
+    logic stream_push;
     entry_t stream_head;
 
     assign stream_head = stream_q[stream_rd_q];
     assign stream_pop  = lstrm[vc].valid && lstrm[vc].ready;
+    assign stream_push = pop_vc[vc] || record_pop_vc[vc];
 
     always_ff @(posedge clk) begin
-      if (pop_vc[vc]) begin
-        stream_q[stream_wr_q] <= head;
+      if (stream_push) begin
+        stream_q[stream_wr_q] <= record_pop_vc[vc] ? record_entry : head;
       end
     end
 
@@ -162,13 +269,13 @@ module cps_cfg_source
         stream_rd_q    <= 1'b0;
         stream_count_q <= '0;
       end else begin
-        if (pop_vc[vc]) begin
+        if (stream_push) begin
           stream_wr_q <= !stream_wr_q;
         end
         if (stream_pop) begin
           stream_rd_q <= !stream_rd_q;
         end
-        stream_count_q <= stream_count_q + 2'(pop_vc[vc]) - 2'(stream_pop);
+        stream_count_q <= stream_count_q + 2'(stream_push) - 2'(stream_pop);
       end
     end
 

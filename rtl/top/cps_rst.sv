@@ -6,6 +6,7 @@ module cps_rst
     input  logic                      rst_n,
     input  logic [NUM_PORTS-1:0][1:0] link_state,
     input  logic [NUM_PORTS-1:0]      sec_bus_reset,
+    input  logic [NUM_PORTS-1:0]      queued,         // a queue or the local port holds a TLP for it
     output logic                      pcie_rst_n,
     output logic [NUM_PORTS-1:0]      slice_rst_n,
     output logic [NUM_PORTS-1:0]      port_up,
@@ -56,7 +57,40 @@ module cps_rst
     end
   end
 
-  // A port carries traffic exactly when its ingress slice is out of reset
-  assign port_up = slice_rst_n;
+  // UP REPORT
+  // A port is reported up only after it has been drained for SETTLE_CYCLES in a row with its
+  // slice out of reset. The wait covers a TLP routed just before the link went down, which
+  // reaches its queue a few cycles later, and a completion on its way through the register port.
+  localparam int SETTLE_CYCLES = 8;
+  localparam int SETTLE_W = $clog2(SETTLE_CYCLES + 1);
+
+  logic [NUM_PORTS-1:0]               drained;
+  logic [NUM_PORTS-1:0][SETTLE_W-1:0] settle_q;
+  logic [NUM_PORTS-1:0]               up_q;
+
+  assign drained = ~queued;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_q <= '0;
+      up_q     <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (!slice_rst_n[port] || !drained[port]) begin
+          settle_q[port] <= '0;
+        end else if (settle_q[port] != SETTLE_W'(SETTLE_CYCLES)) begin
+          settle_q[port] <= settle_q[port] + SETTLE_W'(1);
+        end
+        if (!slice_rst_n[port]) begin
+          up_q[port] <= 1'b0;
+        end else if (settle_q[port] == SETTLE_W'(SETTLE_CYCLES)) begin
+          up_q[port] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  // The report falls with the slice reset, in the same cycle.
+  assign port_up = slice_rst_n & up_q;
 
 endmodule

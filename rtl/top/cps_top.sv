@@ -112,12 +112,14 @@ module cps_top
   logic [NUM_PORTS-1:0] slice_rst_n;
   logic [NUM_PORTS-1:0] port_up;
   logic [NUM_PORTS-1:0] sec_bus_reset;
+  logic [NUM_PORTS-1:0] egress_queued;
 
   cps_rst u_rst (
       .clk          (clk),
       .rst_n        (rst_n),
       .link_state   (link_state),
       .sec_bus_reset(sec_bus_reset),
+      .queued       (egress_queued),
       .pcie_rst_n   (pcie_rst_n),
       .slice_rst_n  (slice_rst_n),
       .port_up      (port_up),
@@ -137,6 +139,17 @@ module cps_top
   cps_egress_if egress[NUM_EGRESS] ();
   cps_credit_if credit[NUM_EGRESS] ();
   cps_hdr_if ur_request[NUM_PORTS] ();
+
+  // QUEUED TLPS PER EGRESS
+  logic [NUM_PORTS-1:0][NUM_EGRESS-1:0] buf_queued;
+  logic [NUM_PORTS-1:0]                 local_queued;
+
+  always_comb begin
+    egress_queued = local_queued;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      egress_queued = egress_queued | buf_queued[port][NUM_PORTS-1:0];
+    end
+  end
 
   // PORT SLICES
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
@@ -173,7 +186,8 @@ module cps_top
         .ing   (ingress[port]),
         .voq   (voq[port]),
         .acc   (accept[port]),
-        .strm  (stream[port*NUM_VC+:NUM_VC])
+        .strm  (stream[port*NUM_VC+:NUM_VC]),
+        .queued(buf_queued[port])
     );
 
     cps_ord #(
@@ -252,6 +266,7 @@ module cps_top
       .link_state   (link_state),
       .port_up      (port_up),
       .sec_bus_reset(sec_bus_reset),
+      .local_queued (local_queued),
       .psel         (psel),
       .penable      (penable),
       .pwrite       (pwrite),
