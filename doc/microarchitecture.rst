@@ -41,10 +41,20 @@ Resets
   downstream ports) and a Secondary Bus Reset of the port's bridge, and held
   until the port reports ``LINK_DOWN``.
 - The egress half (``cps_tx``, ``cps_tas``) is reset by ``pcie_rst_n`` only.
-  While its link is down, ``cps_tx`` clears its consumed counters, reports
-  infinite credits and sinks every TLP the crossbar sends it, so the queues
-  to a down port drain (posted and completions discarded, non-posted handed
-  to the local source for a UR completion).
+  While its port is reported down, ``cps_tx`` clears its consumed counters,
+  reports infinite credits and sinks every TLP the crossbar sends it, so the
+  queues to a down port drain (posted and completions discarded, non-posted
+  handed to the local sink as UR records).
+- ``port_up[p]`` is the report that every other unit uses (routing in
+  ``cps_rx``, credits and sinking in ``cps_tx``). It falls with
+  ``slice_rst_n[p]`` in the same cycle. It rises only after ``p`` has been
+  drained for ``SETTLE_CYCLES`` (8) consecutive cycles with its slice out of
+  reset. Drained means that ``queued[p]`` is low (no ingress buffer, local
+  sink or local source entry holds a TLP for ``p``) and ``egress_idle[p]`` is
+  high (nothing accepted for ``p`` is unfinished in the crossbar or
+  ``cps_tx``). The eight cycles cover a TLP routed just before the report
+  fell, which reaches its queue up to four cycles later, and a completion
+  passing through the two stages of the register port.
 - ``cps_xbar`` takes ``src_rst_n[i]`` of every source. A stream whose source
   is in reset is treated as ending: a TLP already started at an egress is
   ended with ``abort``, and one matched but not started is delivered as a
@@ -117,6 +127,15 @@ links, descriptors and VOQ next links in flops.
   stream offers one more beat with ``eop`` and ``abort`` set. The data beats
   of such a TLP never carry ``eop``, because the crossbar takes the first
   ``eop`` as the TLP's end.
+- ``queued[e]`` is high while a queue of either VC holds a TLP for egress
+  ``e``, while a broadcast copy for ``e`` is pending, and from the sop to the
+  end of a TLP being received for ``e``. The last term covers a
+  store-and-forward TLP, which is linked only at its eop. ``cps_top`` ORs
+  the bit over the ingress ports for the up report.
+- The list state of the queues is held in arrays of ``2**LIST_W`` entries,
+  so that every value of a list index reads an entry. Only the first
+  ``NUM_EGRESS * NUM_CLS + 1`` are ever written, and the checker asserts that
+  every enqueue and accept names one of them.
 - A TLP is freed after its last beat (or its abort beat) has been taken by
   the crossbar. Its credits are returned when it is freed if its end status
   is known and is ``END_GOOD`` or ``END_ERR``; if the end has not arrived
@@ -223,12 +242,70 @@ register port, the local sink and the local source.
 
 - The local sink takes TLPs from egress ``LOCAL_PORT`` into separate posted,
   non-posted and completion entries and reports them as credits.
-- The local source offers completions and messages as ingress
-  ``LOCAL_PORT``, on ``cps_cand_if``, ``cps_accept_if`` and two streams.
-  Every TLP it makes is one beat.
+  Configuration and UR requests from the links go from its non-posted queue
+  to the register port, which takes one only while the local source has
+  room for its completion (``cpl_space``).
+- Flushed requests do not use the register port. The sink takes them from
+  ``ur_req[p]`` round robin into its own queue of eight UR records (the
+  completion fields of the request and the port that received it), logs the
+  UR in that port's function and hands the records to the local source.
+  ``ur_req[p].ready`` is low only while the record queue is full.
+- The local source offers completions as ingress ``LOCAL_PORT``, on
+  ``cps_cand_if``, ``cps_accept_if`` and two streams. Every TLP it makes is
+  one beat. It has two heads, the head of its completion queue and the UR
+  record at the head of the sink's queue, and offers each in the slot of its
+  egress and VC. When both name the same slot, the one that did not go last
+  is offered. Every offer is withheld for the cycle after any pop, and an
+  accept is matched to the head that its slot offered in the cycle before.
+- The completer ID of a UR record is that of the receiving port's function:
+  the captured bus and device number for port 0, and the upstream bridge's
+  secondary bus with device ``p - 1`` for a downstream port ``p``.
+- ``local_queued[p]`` is high while an entry of the non-posted queue, of the
+  record queue or of the completion queue will complete to port ``p``.
 - Routing registers are copied to ``cps_route_if`` through one register
   stage. The completion of a configuration write leaves the local source
   only after the new value is in ``cps_route_if``.
+
+Link-down flush
+---------------
+
+A port that is reported down sinks everything at its ``cps_tx``, so its
+queues drain at one beat a cycle. Every non-posted request that it sinks
+goes to the local sink on ``ur_req`` and comes back as a UR completion from
+the local source. Completions go to the port that received the request,
+which is never the port being flushed, because a request received on a port
+whose slice is in reset is discarded there.
+
+We checked that the flush cannot wait for itself through configuration
+traffic. The chain a flushed request follows is:
+
+1. ``cps_tx`` of the down port holds the crossbar only on the beat that hands
+   a request over, and only while its own ``ur_req`` slot is full.
+2. The slot empties when the sink's record queue has room. The record queue
+   is separate from the non-posted queue, so no record waits for the
+   register port or for ``cpl_space``.
+3. A record leaves when its completion is accepted. The local source offers
+   it next to the completion queue head, so a configuration completion that
+   waits for its egress does not hold it back.
+4. The completion is granted at the requester's egress with that egress's
+   completion credits, which its link partner returns, or with infinite
+   credits when that egress is itself reported down.
+
+In the earlier design step 2 shared the completion queue with configuration
+completions to the upstream port, and that port's egress could wait for a
+stream held by step 1, which closed a cycle.
+
+One dependency remains. An egress sends its accepted TLPs in order, and a
+stream may accept a grant while its current TLP is on its last beats. An
+egress ``r`` can therefore wait for a stream whose current TLP is held at
+step 1 of another egress. That wait closes a cycle only when the record
+queue is full, every record in it completes to such an egress, and the
+completion queue's head cannot take the freed slot either. The queue takes
+eight records, so this needs eight flushed requests from requesters whose
+egresses all wait behind held streams. A complete fix reserves a record
+when a down egress grants a non-posted request, as credits are reserved,
+so that step 1 never waits. That change is in ``cps_tx`` and the scheduler
+and has not been made.
 
 Latency budget
 --------------
