@@ -90,11 +90,9 @@ module cps_buf_checker
 );
   // Assertions wait for the first reset, because the state before it is random. The checker is
   // never synthesized, so its flag may start from an initial value.
-  /* verilator lint_off PROCASSINIT */
   bit reset_seen = 1'b0;
 
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  /* verilator lint_on PROCASSINIT */
 
   logic               sop_in;
   logic               cont_in;

@@ -7,7 +7,13 @@ lint_off -rule SYMRSVDWORD -file "*rtl/if/*.sv" -match "*abort*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cps_top.sv" -match "*'ptp_time_ns'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cps_top.sv" -match "*'l1_ack'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cps_cand_if.sv" -match "*'stored'*"
+
+// Read by the guard band once it is connected
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cps_top.sv" -match "*'egress_backlog_dw'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/common/cps_pkg.sv" -match "*'SLOT_IDX_W'*"
 
 // The arbiter counts its weights in grants, so no unit reads the answer yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cps_grant_if.sv" -match "*'gnt_acc'*"
+
+// Checkers hold their assertions off until a reset has been seen, from an initial value
+lint_off -rule PROCASSINIT -file "*rtl/*/*_checker.sv" -match "*'reset_seen'*"

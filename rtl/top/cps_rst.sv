@@ -7,6 +7,7 @@ module cps_rst
     input  logic [NUM_PORTS-1:0][1:0] link_state,
     input  logic [NUM_PORTS-1:0]      sec_bus_reset,
     input  logic [NUM_PORTS-1:0]      queued,         // a queue or the local port holds a TLP for it
+    input  logic [NUM_PORTS-1:0]      egress_idle,    // nothing accepted for it is unfinished
     output logic                      pcie_rst_n,
     output logic [NUM_PORTS-1:0]      slice_rst_n,
     output logic [NUM_PORTS-1:0]      port_up,
@@ -68,7 +69,7 @@ module cps_rst
   logic [NUM_PORTS-1:0][SETTLE_W-1:0] settle_q;
   logic [NUM_PORTS-1:0]               up_q;
 
-  assign drained = ~queued;
+  assign drained = ~queued & egress_idle;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

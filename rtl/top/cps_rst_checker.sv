@@ -8,6 +8,7 @@ module cps_rst_checker
     input logic                      rst_n,
     input logic [NUM_PORTS-1:0][1:0] link_state,
     input logic [NUM_PORTS-1:0]      queued,
+    input logic [NUM_PORTS-1:0]      egress_idle,
     input logic                      pcie_rst_n,
     input logic [NUM_PORTS-1:0]      slice_rst_n,
     input logic [NUM_PORTS-1:0]      port_up,
@@ -16,11 +17,9 @@ module cps_rst_checker
 
   // Assertions wait for the first reset, because the state before it is random. The checker is
   // never synthesized, so its flag may start from an initial value.
-  /* verilator lint_off PROCASSINIT */
   bit reset_seen = 1'b0;
 
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-  /* verilator lint_on PROCASSINIT */
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     // SLICE HELD WHILE A LINK RESET IS PENDING
@@ -45,23 +44,27 @@ module cps_rst_checker
     int drained_run;
 
     always_ff @(posedge clk) begin
-      if (!rst_n || !slice_rst_n[port] || queued[port]) begin
+      if (!rst_n || !slice_rst_n[port] || queued[port] || !egress_idle[port]) begin
         drained_run <= 0;
       end else if (drained_run <= SETTLE_CYCLES) begin
         drained_run <= drained_run + 1;
       end
     end
 
-    a_up_after_drain :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !port_up[port] ##1 port_up[port] |-> $past(
-        drained_run
-    ) >= SETTLE_CYCLES)
-    else $error("port %0d reported up after %0d drained cycles", port, $past(drained_run));
+    logic was_up;
+    logic was_drained;
+    int   last_run;
 
-    a_up_without_queue :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !port_up[port] ##1 port_up[port] |-> $past(
-        !queued[port]
-    ));
+    always_ff @(posedge clk) begin
+      was_up      <= port_up[port];
+      was_drained <= !queued[port] && egress_idle[port];
+      last_run    <= drained_run;
+    end
+
+    a_up_after_drain :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        !was_up && port_up[port] |-> last_run >= SETTLE_CYCLES && was_drained)
+    else $error("port %0d reported up after %0d drained cycles", port, last_run);
 
     // A DRAINED PORT COMES UP
     a_up_when_drained :

@@ -113,6 +113,7 @@ module cps_top
   logic [NUM_PORTS-1:0] port_up;
   logic [NUM_PORTS-1:0] sec_bus_reset;
   logic [NUM_PORTS-1:0] egress_queued;
+  logic [NUM_PORTS-1:0] egress_drained;
 
   cps_rst u_rst (
       .clk          (clk),
@@ -120,6 +121,7 @@ module cps_top
       .link_state   (link_state),
       .sec_bus_reset(sec_bus_reset),
       .queued       (egress_queued),
+      .egress_idle  (egress_drained),
       .pcie_rst_n   (pcie_rst_n),
       .slice_rst_n  (slice_rst_n),
       .port_up      (port_up),
@@ -140,6 +142,12 @@ module cps_top
   cps_credit_if credit[NUM_EGRESS] ();
   cps_hdr_if ur_request[NUM_PORTS] ();
 
+  // EGRESS STATE
+  logic                    egress_idle      [NUM_PORTS];
+  logic [BACKLOG_DW_W-1:0] egress_backlog_dw[NUM_PORTS];
+  logic [ BEAT_ROOM_W-1:0] egress_beat_room [NUM_PORTS];
+  logic [  TLP_ROOM_W-1:0] egress_tlp_room  [NUM_PORTS];
+
   // QUEUED TLPS PER EGRESS
   logic [NUM_PORTS-1:0][NUM_EGRESS-1:0] buf_queued;
   logic [NUM_PORTS-1:0]                 local_queued;
@@ -148,6 +156,7 @@ module cps_top
     egress_queued = local_queued;
     for (int port = 0; port < NUM_PORTS; port++) begin
       egress_queued = egress_queued | buf_queued[port][NUM_PORTS-1:0];
+      egress_drained[port] = egress_idle[port];
     end
   end
 
@@ -207,6 +216,10 @@ module cps_top
         .clk        (clk),
         .rst_n      (pcie_rst_n),
         .link_up    (port_up[port]),
+        .idle       (egress_idle[port]),
+        .backlog_dw (egress_backlog_dw[port]),
+        .beat_room  (egress_beat_room[port]),
+        .tlp_room   (egress_tlp_room[port]),
         .route      (route),
         .egr        (egress[port]),
         .crd        (credit[port]),
@@ -251,6 +264,8 @@ module cps_top
       .clk          (clk),
       .rst_n        (pcie_rst_n),
       .src_rst_n    (fabric_rst_n),
+      .beat_room    (egress_beat_room),
+      .tlp_room     (egress_tlp_room),
       .gnt          (grant),
       .acc          (accept),
       .strm         (stream),

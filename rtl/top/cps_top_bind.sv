@@ -6,6 +6,7 @@ bind cps_rst cps_rst_checker #(
     .rst_n       (rst_n),
     .link_state  (link_state),
     .queued      (queued),
+    .egress_idle (egress_idle),
     .pcie_rst_n  (pcie_rst_n),
     .slice_rst_n (slice_rst_n),
     .port_up     (port_up),

@@ -2,7 +2,7 @@
 module cps_tx_credit
   import cps_pkg::*;
 #(
-    parameter int PENDING_TLPS = 8
+    parameter int PENDING_TLPS = 16
 ) (
     input logic clk,
     input logic rst_n,
@@ -10,15 +10,26 @@ module cps_tx_credit
     input logic vc1_en,
 
     // ACCEPTED GRANT
-    input logic              acc_valid,
-    input logic              acc_vc,
-    input cls_e              acc_cls,
-    input logic [DCRD_W-1:0] acc_dcrd,
+    input logic               acc_valid,
+    input logic               acc_vc,
+    input cls_e               acc_cls,
+    input logic [ DCRD_W-1:0] acc_dcrd,
+    input logic [BEATS_W-1:0] acc_beats,
 
-    // END OF THE TLP ON THE EGRESS INTERFACE
-    input  logic tlp_end,
-    input  logic tlp_lost,     // the partner will not count it
-    output logic head_charged, // the TLP at the egress interface has consumed credits
+    // ACCEPTED TLP AT THE EGRESS INTERFACE
+    input  logic               tlp_end,
+    output logic               pending_none,
+    output logic               head_charged,  // it has consumed credits
+    output logic               head_vc,       // link VC
+    output cls_e               head_cls,
+    output logic [ DCRD_W-1:0] head_dcrd,
+    output logic [BEATS_W-1:0] head_beats,
+
+    // GIVE-BACK OF A TLP THE PARTNER WILL NOT COUNT
+    input logic              give_valid,
+    input logic              give_vc,
+    input cls_e              give_cls,
+    input logic [DCRD_W-1:0] give_dcrd,
 
     // PARTNER LIMITS
     input logic [NUM_VC-1:0][    FC_HDR_W-1:0] fc_ph,
@@ -53,16 +64,17 @@ module cps_tx_credit
   logic                                                charge_en;
   logic                                                charge;
   logic                                                acc_link_vc;
+  logic                                                give_back;
 
-  // ACCEPTED TLPS NOT YET ENDED
+  // ACCEPTED TLPS NOT YET AT THE EGRESS INTERFACE'S END
   logic [     COUNT_W-1:0]                             pending_count;
   logic [     INDEX_W-1:0]                             pending_head;
   logic [     INDEX_W-1:0]                             pending_tail;
   logic [PENDING_TLPS-1:0]                             pending_vc;
   cls_e                                                pending_cls     [PENDING_TLPS];
   logic [      DCRD_W-1:0]                             pending_dcrd    [PENDING_TLPS];
+  logic [     BEATS_W-1:0]                             pending_beats   [PENDING_TLPS];
   logic [PENDING_TLPS-1:0]                             pending_charged;
-  logic                                                give_back;
 
   // LIMITS BY CLASS
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_limit
@@ -92,10 +104,15 @@ module cps_tx_credit
 
   assign acc_link_vc = acc_vc & vc1_en;
   assign charge = acc_valid && charge_en && link_up;
+  assign give_back = give_valid && link_up;
 
   // PENDING RECORDS
+  assign pending_none = pending_count == '0;
   assign head_charged = pending_charged[pending_head];
-  assign give_back = tlp_end && tlp_lost && head_charged && link_up;
+  assign head_vc = pending_vc[pending_head];
+  assign head_cls = pending_cls[pending_head];
+  assign head_dcrd = pending_dcrd[pending_head];
+  assign head_beats = pending_beats[pending_head];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -105,11 +122,11 @@ module cps_tx_credit
       pending_charged <= '0;
     end else begin
       if (acc_valid) begin
-        pending_tail <= (pending_tail == INDEX_W'(PENDING_TLPS - 1)) ? '0 : pending_tail + INDEX_W'(1);
+        pending_tail <= pending_tail + INDEX_W'(1);
         pending_charged[pending_tail] <= charge;
       end
       if (tlp_end) begin
-        pending_head <= (pending_head == INDEX_W'(PENDING_TLPS - 1)) ? '0 : pending_head + INDEX_W'(1);
+        pending_head <= pending_head + INDEX_W'(1);
       end
       if (!link_up) begin
         pending_charged <= '0;
@@ -120,9 +137,10 @@ module cps_tx_credit
 
   always_ff @(posedge clk) begin
     if (acc_valid) begin
-      pending_vc[pending_tail]   <= acc_link_vc;
-      pending_cls[pending_tail]  <= acc_cls;
-      pending_dcrd[pending_tail] <= acc_dcrd;
+      pending_vc[pending_tail]    <= acc_link_vc;
+      pending_cls[pending_tail]   <= acc_cls;
+      pending_dcrd[pending_tail]  <= acc_dcrd;
+      pending_beats[pending_tail] <= acc_beats;
     end
   end
 
@@ -136,9 +154,9 @@ module cps_tx_credit
           hdr_used_next[vc][cls]  = hdr_used_next[vc][cls] + FC_HDR_W'(1);
           data_used_next[vc][cls] = data_used_next[vc][cls] + FC_DATA_W'(acc_dcrd);
         end
-        if (give_back && pending_vc[pending_head] == 1'(vc) && pending_cls[pending_head] == cls_e'(cls)) begin
+        if (give_back && give_vc == 1'(vc) && give_cls == cls_e'(cls)) begin
           hdr_used_next[vc][cls]  = hdr_used_next[vc][cls] - FC_HDR_W'(1);
-          data_used_next[vc][cls] = data_used_next[vc][cls] - FC_DATA_W'(pending_dcrd[pending_head]);
+          data_used_next[vc][cls] = data_used_next[vc][cls] - FC_DATA_W'(give_dcrd);
         end
         if (!link_up) begin
           hdr_used_next[vc][cls]  = '0;
@@ -162,21 +180,25 @@ module cps_tx_credit
   // Computed from the next counter values, so an accept shows from the next cycle on.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      crd.hdr_ok     <= '0;
+      crd.hdr_avail  <= '0;
       crd.data_avail <= '0;
     end else begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
         for (int cls = 0; cls < NUM_CLS; cls++) begin
           logic                 link_vc;
-          logic [ FC_HDR_W-1:0] hdr_after;
+          logic [ FC_HDR_W-1:0] hdr_free;
           logic [FC_DATA_W-1:0] data_free;
           link_vc   = 1'(vc) & vc1_en;
-          hdr_after = hdr_limit[link_vc][cls] - hdr_used_next[link_vc][cls] - FC_HDR_W'(1);
+          hdr_free  = hdr_limit[link_vc][cls] - hdr_used_next[link_vc][cls];
           data_free = data_limit[link_vc][cls] - data_used_next[link_vc][cls];
           if (!link_up || hdr_inf[link_vc][cls]) begin
-            crd.hdr_ok[vc][cls] <= 1'b1;
+            crd.hdr_avail[vc][cls] <= '1;
+          end else if (hdr_free > HDR_HALF) begin
+            crd.hdr_avail[vc][cls] <= '0;
+          end else if (hdr_free > FC_HDR_W'({HCRD_W{1'b1}})) begin
+            crd.hdr_avail[vc][cls] <= '1;
           end else begin
-            crd.hdr_ok[vc][cls] <= hdr_after <= HDR_HALF;
+            crd.hdr_avail[vc][cls] <= HCRD_W'(hdr_free);
           end
           if (!link_up || data_inf[link_vc][cls]) begin
             crd.data_avail[vc][cls] <= '1;
