@@ -141,7 +141,7 @@ module cps_buf
 
   always_comb begin
     for (int egress = 0; egress < NUM_EGRESS; egress++) begin
-      receiving_to[egress] = receiving_q && (receiving_bcast_q ? egress != 0 && egress < NUM_PORTS
+      receiving_to[egress] = receiving_q && (receiving_bcast_q ? egress != 0 && egress != PORT && egress < NUM_PORTS
                                                                   : receiving_egress_q == PORT_W'(egress));
     end
   end

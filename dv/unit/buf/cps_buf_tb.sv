@@ -70,15 +70,18 @@ module cps_buf_tb;
   cps_accept_if acc ();
   cps_stream_if strm[NUM_VC] ();
 
+  logic [NUM_EGRESS-1:0] queued;
+
   cps_buf #(
       .PORT(PORT)
   ) u_buf (
-      .clk  (clk),
-      .rst_n(rst_n),
-      .ing  (ing),
-      .voq  (voq),
-      .acc  (acc),
-      .strm (strm)
+      .clk   (clk),
+      .rst_n (rst_n),
+      .ing   (ing),
+      .voq   (voq),
+      .acc   (acc),
+      .strm  (strm),
+      .queued(queued)
   );
 
   // STREAM SIGNALS AS ARRAYS
@@ -516,6 +519,29 @@ module cps_buf_tb;
                ));
         end
       end
+    end
+  endtask
+
+  // Every egress that a queue, a pending broadcast copy or the TLP being received still owes a TLP
+  task automatic check_queued();
+    logic [NUM_EGRESS-1:0] expected;
+    int id;
+    expected = '0;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        for (int cls = 0; cls < NUM_CLS; cls++) begin
+          if (ref_list[vc][egress*NUM_CLS+cls].size() != 0) expected[egress] = 1'b1;
+        end
+      end
+      if (ref_list[vc][BCAST_LIST].size() != 0) expected |= ref_pending[vc];
+      id = open_id[vc];
+      if (id >= 0) begin
+        if (tlps[id].desc.bcast) expected |= bcast_targets();
+        else expected[tlps[id].desc.egress] = 1'b1;
+      end
+    end
+    if (queued !== expected) begin
+      fail($sformatf("queued %b, expected %b", queued, expected));
     end
   endtask
 
@@ -971,6 +997,7 @@ module cps_buf_tb;
   task automatic step();
     if (trace) trace_cycle();
     check_heads();
+    check_queued();
     process_writes();
     release_nullified();
     process_pops();
