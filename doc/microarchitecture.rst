@@ -273,8 +273,9 @@ A port that is reported down sinks everything at its ``cps_tx``, so its
 queues drain at one beat a cycle. Every non-posted request that it sinks
 goes to the local sink on ``ur_req`` and comes back as a UR completion from
 the local source. Completions go to the port that received the request,
-which is never the port being flushed, because a request received on a port
-whose slice is in reset is discarded there.
+which is never the port being flushed, since no port forwards a request to
+itself. A completion to a port that is itself reported down is sunk there,
+and its entry holds that port's up report until it has gone.
 
 We checked that the flush cannot wait for itself through configuration
 traffic. The chain a flushed request follows is:
