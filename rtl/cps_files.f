@@ -1,4 +1,5 @@
 rtl/common/cps_pkg.sv
+rtl/tas/cps_tas_pkg.sv
 rtl/rx/cps_rx_pkg.sv
 rtl/cfg/cps_cfg_pkg.sv
 rtl/if/cps_accept_if.sv
@@ -34,6 +35,15 @@ rtl/xbar/cps_xbar_egress.sv
 rtl/xbar/cps_xbar_event.sv
 rtl/xbar/cps_xbar.sv
 rtl/tas/cps_tas.sv
+rtl/tas/cps_tas_walk.sv
+rtl/tas/cps_tas_table.sv
+rtl/tas/cps_tas_lookahead.sv
+rtl/tas/cps_tas_guard.sv
+rtl/tas/cps_tas_cross.sv
+rtl/tas/cps_tas_regs.sv
+rtl/tas/cps_tas_sched.sv
+rtl/tas/cps_tas_common.sv
+rtl/tas/cps_tas_egress.sv
 rtl/cfg/cps_cfg_apb.sv
 rtl/cfg/cps_cfg_regport.sv
 rtl/cfg/cps_cfg_aer.sv

@@ -40,7 +40,12 @@ module cps_cfg
     cps_credit_if.owner lsink_crd,
     cps_cand_if.src     lcand,
     cps_accept_if.src   lacc,
-    cps_stream_if.src   lstrm       [   NUM_VC]
+    cps_stream_if.src   lstrm       [   NUM_VC],
+
+    // EGRESS SCHEDULERS
+    output cps_tas_pkg::table_cmd_t    sched_cmd   [NUM_PORTS],
+    output cps_tas_pkg::sched_cfg_t    sched_cfg   [NUM_PORTS],
+    input  cps_tas_pkg::sched_report_t sched_report[NUM_PORTS]
 );
 
   // The port state is read from link_state, and APB protection is not checked. The local sink
@@ -244,20 +249,23 @@ module cps_cfg
 
   // VENDOR CAPABILITY
   cps_cfg_vendor u_vendor (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .pcie_rst_n(pcie_rst_n),
-      .acc_valid (acc_valid),
-      .acc       (acc),
-      .rdata     (vendor_rdata),
-      .fault_set (|internal_pulse),
-      .uncorr_set(|uncorr_pulse),
-      .corr_set  (|corr_pulse),
-      .tc_vc1    (vendor_tc_vc1),
-      .tc_en     (vendor_tc_en),
-      .vc1_en    (vendor_vc1_en),
-      .irq       (irq),
-      .fault     (fault)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .pcie_rst_n  (pcie_rst_n),
+      .acc_valid   (acc_valid),
+      .acc         (acc),
+      .rdata       (vendor_rdata),
+      .fault_set   (|internal_pulse),
+      .uncorr_set  (|uncorr_pulse),
+      .corr_set    (|corr_pulse),
+      .tc_vc1      (vendor_tc_vc1),
+      .tc_en       (vendor_tc_en),
+      .vc1_en      (vendor_vc1_en),
+      .sched_cmd   (sched_cmd),
+      .sched_cfg   (sched_cfg),
+      .sched_report(sched_report),
+      .irq         (irq),
+      .fault       (fault)
   );
 
   // READ DATA, only the addressed function drives it

@@ -1,4 +1,4 @@
-// Vendor-specific extended capability of function 0: VC map, VC1 enables, safety status and interrupt.
+// Vendor-specific extended capability of function 0: VC map, VC1 enables, schedules, safety status and interrupt.
 module cps_cfg_vendor
   import cps_pkg::*;
   import cps_cfg_pkg::*;
@@ -22,7 +22,12 @@ module cps_cfg_vendor
     output logic [   NUM_TC-1:0] tc_en,
     output logic [NUM_PORTS-1:0] vc1_en,
     output logic                 irq,
-    output logic                 fault
+    output logic                 fault,
+
+    // EGRESS SCHEDULERS
+    output cps_tas_pkg::table_cmd_t    sched_cmd   [NUM_PORTS],
+    output cps_tas_pkg::sched_cfg_t    sched_cfg   [NUM_PORTS],
+    input  cps_tas_pkg::sched_report_t sched_report[NUM_PORTS]
 );
 
   localparam logic [NUM_TC-1:0] TC_VC1_RESET = 8'hC0;
@@ -54,7 +59,29 @@ module cps_cfg_vendor
     endcase
   end
 
-  assign rdata = sel ? vendor_rdata : '0;
+  // SCHEDULER REGISTERS, reset with the VC controls
+  logic        sched_access;
+  logic [31:0] sched_rdata;
+  logic        sched_irq;
+
+  assign sched_access = acc_valid && acc.func == '0;
+
+  cps_tas_regs u_sched_regs (
+      .clk      (clk),
+      .rst_n    (pcie_rst_n),
+      .req_valid(sched_access),
+      .req_write(acc.write),
+      .req_addr (acc.addr),
+      .req_wdata(acc.wdata),
+      .req_strb (acc.strb),
+      .rsp_rdata(sched_rdata),
+      .table_cmd(sched_cmd),
+      .report   (sched_report),
+      .cfg      (sched_cfg),
+      .irq      (sched_irq)
+  );
+
+  assign rdata = (sel ? vendor_rdata : '0) | sched_rdata;
 
   // WRITE
   logic wr;
@@ -114,7 +141,7 @@ module cps_cfg_vendor
   assign tc_vc1 = tc_vc1_q;
   assign tc_en  = tc_en_q;
   assign vc1_en = vc1_en_q;
-  assign irq    = irq_q && rst_n;
+  assign irq    = (irq_q || sched_irq) && rst_n;
   assign fault  = safety_status_q[SAFETY_FAULT] && rst_n;
 
 endmodule

@@ -2,9 +2,8 @@
 module cps_tas
   import cps_pkg::*;
 #(
-    parameter int EGRESS = 0,
-    parameter int WEIGHT_W = 4,
-    parameter logic [NUM_EGRESS-1:0][WEIGHT_W-1:0] WEIGHTS = {NUM_EGRESS{WEIGHT_W'(1)}}
+    parameter int EGRESS   = 0,
+    parameter int WEIGHT_W = 4
 ) (
     input logic clk,
     input logic rst_n,
@@ -12,7 +11,11 @@ module cps_tas
     cps_cand_if.sched  cand [NUM_EGRESS],
     cps_credit_if.user crd,
     cps_route_if.user  route,
-    cps_grant_if.sched gnt
+    cps_grant_if.sched gnt,
+
+    // SCHEDULE, open and equal weights where no schedule is attached
+    input logic [NUM_EGRESS-1:0][  NUM_VC-1:0][NUM_CLS-1:0] cand_open = '1,
+    input logic [NUM_EGRESS-1:0][WEIGHT_W-1:0]              weight = {NUM_EGRESS{WEIGHT_W'(1)}}
 );
 
   localparam int NUM_QUEUES = NUM_VC * NUM_CLS;  // queues of one ingress, index vc * NUM_CLS + cls
@@ -21,6 +24,8 @@ module cps_tas
   logic [NUM_QUEUES-1:0] elig[NUM_EGRESS];
   cps_desc_t desc[NUM_EGRESS][NUM_QUEUES];
   logic [NUM_QUEUES-1:0] ready[NUM_EGRESS];  // eligible with the credits
+  logic [NUM_QUEUES-1:0] open[NUM_EGRESS];  // allowed by the schedule
+  logic [NUM_QUEUES-1:0] sched_ready[NUM_EGRESS];
   logic [NUM_QUEUES-1:0] level_ready[NUM_EGRESS];  // of the link VC being served
   logic vc1_en;
   logic [NUM_QUEUES-1:0] link_vc1;  // queues that use link VC1
@@ -35,7 +40,6 @@ module cps_tas
   logic [NUM_EGRESS-1:0] wrr_mask;  // ingresses at or after the VC0 pointer
   logic [WEIGHT_W-1:0] wrr_used;  // grants given to the VC0 pointer's ingress
   logic [NUM_EGRESS-1:0] ingress_pick;
-  logic [NUM_EGRESS-1:0][WEIGHT_W-1:0] weight;
   logic grant;
 
   // WINNER
@@ -127,8 +131,6 @@ module cps_tas
     assign link_vc1[queue] = vc1_en && (queue / NUM_CLS == 1);
   end
 
-  assign weight = WEIGHTS;
-
   // CREDIT CHECK
   // Only one free header credit is counted, not two, so a queue that shares its link VC and class
   // with the grant in flight waits a cycle. This also keeps the in-flight candidate from being
@@ -152,16 +154,24 @@ module cps_tas
     end
   end
 
+  // SCHEDULE GATE
+  for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_open
+    for (genvar queue = 0; queue < NUM_QUEUES; queue++) begin : g_queue
+      assign open[ingress][queue] = cand_open[ingress][queue/NUM_CLS][queue%NUM_CLS];
+    end
+    assign sched_ready[ingress] = ready[ingress] & open[ingress];
+  end
+
   // LINK VC1 BEFORE VC0
   always_comb begin
     serve_vc1 = 1'b0;
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
-      serve_vc1 |= |(ready[ingress] & link_vc1);
+      serve_vc1 |= |(sched_ready[ingress] & link_vc1);
     end
   end
 
   for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_level
-    assign level_ready[ingress] = ready[ingress] & (serve_vc1 ? link_vc1 : ~link_vc1);
+    assign level_ready[ingress] = sched_ready[ingress] & (serve_vc1 ? link_vc1 : ~link_vc1);
     assign ingress_req[ingress] = |level_ready[ingress];
     assign queue_pick[ingress]  = first_queue(level_ready[ingress], queue_mask[ingress]);
   end

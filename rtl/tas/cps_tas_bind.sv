@@ -7,5 +7,6 @@ bind cps_tas cps_tas_checker #(
     .cand  (cand),
     .crd   (crd),
     .gnt   (gnt),
-    .vc1_en(vc1_en)
+    .vc1_en   (vc1_en),
+    .cand_open(cand_open)
 );

@@ -11,8 +11,14 @@ module cps_tas_checker
     cps_credit_if.user crd,
     cps_grant_if.sched gnt,
 
-    input logic vc1_en
+    input logic                                           vc1_en,
+    input logic [NUM_EGRESS-1:0][NUM_VC-1:0][NUM_CLS-1:0] cand_open
 );
+
+  // Checkers are not synthesized, so this one alone may rely on an initial value
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
   // Candidates and credits as they were when the grant now shown was picked
   logic      [NUM_EGRESS-1:0][ NUM_VC-1:0][NUM_CLS-1:0] elig;
@@ -21,6 +27,7 @@ module cps_tas_checker
   cps_desc_t [NUM_EGRESS-1:0][ NUM_VC-1:0][NUM_CLS-1:0] desc_q;
   logic      [    NUM_VC-1:0][NUM_CLS-1:0][ HCRD_W-1:0] hdr_avail_q;
   logic      [    NUM_VC-1:0][NUM_CLS-1:0][ DCRD_W-1:0] data_avail_q;
+  logic      [NUM_EGRESS-1:0][ NUM_VC-1:0][NUM_CLS-1:0] open_q;
   logic                                                 may_grant_q;
   logic                                                 vc1_en_q;
   logic                                                 link_vc1_ready;  // a link VC1 candidate could be granted
@@ -44,7 +51,7 @@ module cps_tas_checker
     link_vc1_ready = 1'b0;
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
       for (int cls = 0; cls < NUM_CLS; cls++) begin
-        if (vc1_en && elig[ingress][1][cls] && crd.hdr_avail[1][cls] != '0
+        if (vc1_en && elig[ingress][1][cls] && cand_open[ingress][1][cls] && crd.hdr_avail[1][cls] != '0
             && desc[ingress][1][cls].data_credits <= crd.data_avail[1][cls]
             && !(gnt.gnt_valid && gnt.gnt_vc && gnt.gnt_cls == cls_e'(cls))) begin
           link_vc1_ready = 1'b1;
@@ -56,6 +63,7 @@ module cps_tas_checker
   always_ff @(posedge clk) begin
     elig_q           <= elig;
     desc_q           <= desc;
+    open_q           <= cand_open;
     hdr_avail_q      <= crd.hdr_avail;
     data_avail_q     <= crd.data_avail;
     may_grant_q      <= gnt.may_grant;
@@ -68,37 +76,40 @@ module cps_tas_checker
   end
 
   a_grant_allowed :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid |-> may_grant_q);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt.gnt_valid |-> may_grant_q);
 
   a_grant_eligible :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid |-> elig_q[gnt.gnt_src][gnt.gnt_vc][gnt.gnt_cls]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt.gnt_valid |-> elig_q[gnt.gnt_src][gnt.gnt_vc][gnt.gnt_cls]);
+
+  a_grant_open :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt.gnt_valid |-> open_q[gnt.gnt_src][gnt.gnt_vc][gnt.gnt_cls]);
 
   a_grant_fields :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt.gnt_valid |->
       gnt.gnt_dcrd == desc_q[gnt.gnt_src][gnt.gnt_vc][gnt.gnt_cls].data_credits
       && gnt.gnt_beats == desc_q[gnt.gnt_src][gnt.gnt_vc][gnt.gnt_cls].beats
       && gnt.gnt_bcast == desc_q[gnt.gnt_src][gnt.gnt_vc][gnt.gnt_cls].bcast);
 
   a_grant_credit :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt.gnt_valid |->
       hdr_avail_q[gnt.gnt_vc][gnt.gnt_cls] != '0 && gnt.gnt_dcrd <= data_avail_q[gnt.gnt_vc][gnt.gnt_cls]);
 
   a_no_regrant :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid && last_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt.gnt_valid && last_valid |->
       !(gnt.gnt_src == last_src && gnt.gnt_vc == last_vc && gnt.gnt_cls == last_cls));
 
   a_credit_in_flight :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid && last_valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt.gnt_valid && last_valid |->
       !(gnt.gnt_cls == last_cls && (gnt.gnt_vc == last_vc || !vc1_en_q)));
 
   a_vc1_first :
-  assert property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid && !(gnt.gnt_vc && vc1_en_q) |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt.gnt_valid && !(gnt.gnt_vc && vc1_en_q) |->
       !link_vc1_ready_q);
 
   c_vc1 :
-  cover property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid && gnt.gnt_vc && vc1_en);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt.gnt_valid && gnt.gnt_vc && vc1_en);
 
   c_back_to_back :
-  cover property (@(posedge clk) disable iff (!rst_n) gnt.gnt_valid && last_valid);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt.gnt_valid && last_valid);
 
 endmodule

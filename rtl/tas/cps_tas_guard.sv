@@ -5,7 +5,6 @@ module cps_tas_guard
 #(
     parameter int EGRESS = 0,
     parameter int GRANT_TO_PINS = 6,  // cycles from the grant decision to the first beat at the pins
-    parameter int EGRESS_WAIT_BEATS = 12,  // beats still ahead of any grant: crossbar tail and egress pipeline
     parameter int CROSS_AGE_NS = 2,  // the ingress slot inputs are a cycle older than this guard's own
     localparam int DELAY_NS = guard_delay_ns(GRANT_TO_PINS)
 ) (
@@ -29,6 +28,9 @@ module cps_tas_guard
     output ahead_t        ahead,
     input  ingress_slot_t ingress_slot[NUM_PORTS],
 
+    // BYTES AHEAD ON THE EGRESS LINK, this cycle
+    input logic [BACKLOG_BYTES_W-1:0] backlog_bytes,
+
     // CANDIDATES
     input  logic [        2:0] cand_tc    [NUM_EGRESS][NUM_VC][NUM_CLS],
     input  logic [BEATS_W-1:0] cand_beats [NUM_EGRESS][NUM_VC][NUM_CLS],
@@ -40,9 +42,8 @@ module cps_tas_guard
   localparam int HALF_W = TIME_W / 2;
   localparam int PRODUCT_W = REM_W + RATE_W;
   localparam int BYTES_W = PRODUCT_W - RATE_FRAC;
-  localparam int ALLOW_W = 10;  // beats, clipped
-  localparam int BEAT_SHIFT = $clog2(BEAT_BYTES);
-  localparam logic [BEATS_W-1:0] THRESHOLD_MAX = '1;
+  localparam int NEED_W = BACKLOG_BYTES_W + 1;  // bytes of a candidate with what is ahead of it
+  localparam int BUSY_BYTES_W = BUSY_W + $clog2(BEAT_BYTES);
 
   // STAGE 1: GUARD TIME
   // The guard time is an upper bound of the first beat's time at the pins, and at most 1.5 ns
@@ -226,42 +227,8 @@ module cps_tas_guard
     s4_cur_tc_q       <= s3_cur_tc_q;
   end
 
-  // STAGE 5: BEAT THRESHOLDS PER INGRESS STREAM
-  // A candidate fits when its beats and the beats ahead of it, as bytes with the link overhead,
-  // are within the allowance. Beats ahead are the egress backlog bound or the stream's own busy
-  // time, whichever is longer. A busy cycle counts as a whole beat, which is never less than the
-  // link moves in a cycle.
-  logic [ALLOW_W-1:0] allow_beats[2];
-
-  always_comb begin
-    for (int index = 0; index < 2; index++) begin
-      logic [BYTES_W-BEAT_SHIFT-1:0] payload_beats;
-      payload_beats = (BYTES_W - BEAT_SHIFT)'((s4_bytes_q[index] - BYTES_W'(TLP_OVERHEAD_BYTES)) >> BEAT_SHIFT);
-      if (s4_bytes_q[index] < BYTES_W'(TLP_OVERHEAD_BYTES)) begin
-        allow_beats[index] = '0;
-      end else if (|payload_beats[BYTES_W-BEAT_SHIFT-1:ALLOW_W]) begin
-        allow_beats[index] = '1;
-      end else begin
-        allow_beats[index] = payload_beats[ALLOW_W-1:0];
-      end
-    end
-  end
-
-  function automatic logic [BEATS_W-1:0] threshold_of(input logic [ALLOW_W-1:0] allow, input logic [BUSY_W-1:0] busy);
-    logic [ALLOW_W:0] wait_beats;
-    logic [ALLOW_W:0] left;
-    wait_beats = (busy > BUSY_W'(EGRESS_WAIT_BEATS)) ? (ALLOW_W + 1)'(busy) : (ALLOW_W + 1)'(EGRESS_WAIT_BEATS);
-    left = (ALLOW_W + 1)'(allow) - wait_beats;
-    if (left[ALLOW_W]) begin
-      return '0;
-    end
-    if (left > (ALLOW_W + 1)'(THRESHOLD_MAX)) begin
-      return THRESHOLD_MAX;
-    end
-    return BEATS_W'(left);
-  endfunction
-
-  logic [  BEATS_W-1:0] s5_threshold_q    [NUM_EGRESS][NUM_VC][2];
+  // STAGE 5: ALLOWANCE LESS THE LINK OVERHEAD, CLIPPED
+  logic [   NEED_W-1:0] s5_allow_q        [2];
   logic [NUM_PORTS-1:0] s5_cross_ok_q;
   logic [          1:0] s5_window_ok_q;
   logic                 s5_next_q;
@@ -270,6 +237,18 @@ module cps_tas_guard
   logic                 s5_cur_q;
   logic [NUM_PORTS-1:0] s5_cur_ingress_q;
   logic [ BITMAP_W-1:0] s5_cur_tc_q;
+
+  function automatic logic [NEED_W-1:0] allowance_of(input logic [BYTES_W-1:0] bytes);
+    logic [BYTES_W-1:0] payload;
+    payload = bytes - BYTES_W'(TLP_OVERHEAD_BYTES);
+    if (bytes < BYTES_W'(TLP_OVERHEAD_BYTES)) begin
+      return '0;
+    end
+    if (|payload[BYTES_W-1:NEED_W]) begin
+      return '1;
+    end
+    return payload[NEED_W-1:0];
+  endfunction
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -291,18 +270,30 @@ module cps_tas_guard
   end
 
   always_ff @(posedge clk) begin
-    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
-      for (int vc = 0; vc < NUM_VC; vc++) begin
-        for (int index = 0; index < 2; index++) begin
-          s5_threshold_q[ingress][vc][index] <= threshold_of(allow_beats[index], stream_busy[ingress][vc]);
-        end
-      end
+    for (int index = 0; index < 2; index++) begin
+      s5_allow_q[index] <= allowance_of(s4_bytes_q[index]);
     end
     s5_window_ok_q    <= s4_window_ok_q;
     s5_next_ingress_q <= s4_next_ingress_q;
     s5_next_tc_q      <= s4_next_tc_q;
     s5_cur_ingress_q  <= s4_cur_ingress_q;
     s5_cur_tc_q       <= s4_cur_tc_q;
+  end
+
+  // BYTES AHEAD OF EACH INGRESS STREAM'S NEXT TLP
+  // A TLP starts after the egress backlog and after its stream has sent what it accepted. A busy
+  // cycle counts as a whole beat, which is never less than the link moves in a cycle.
+  logic [NEED_W-1:0] ahead_bytes[NUM_EGRESS][NUM_VC];
+
+  always_comb begin
+    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        logic [BUSY_BYTES_W-1:0] busy_bytes;
+        busy_bytes = BUSY_BYTES_W'(stream_busy[ingress][vc]) * BUSY_BYTES_W'(BEAT_BYTES);
+        ahead_bytes[ingress][vc] = (NEED_W'(busy_bytes) > NEED_W'(backlog_bytes)) ? NEED_W'(busy_bytes)
+                                                                                 : NEED_W'(backlog_bytes);
+      end
+    end
   end
 
   // GATES, from the candidates of this cycle
@@ -313,6 +304,7 @@ module cps_tas_guard
         logic admit_cur;
         logic admit_next;
         logic limit_index;
+        logic [NEED_W:0] need;
         logic fits;
         logic slot_ok;
         logic cross_ok;
@@ -335,7 +327,9 @@ module cps_tas_guard
         end
 
         assign limit_index = admit_next;
-        assign fits = cand_beats[ingress][vc][cls] <= s5_threshold_q[ingress][vc][limit_index]
+        assign need = (NEED_W + 1)'(cand_beats[ingress][vc][cls]) * (NEED_W + 1)'(BEAT_BYTES)
+            + (NEED_W + 1)'(ahead_bytes[ingress][vc]);
+        assign fits = need <= (NEED_W + 1)'(s5_allow_q[limit_index])
             && (cand_stored[ingress][vc][cls] || s5_window_ok_q[limit_index]);
         assign slot_ok = s5_cur_q ? admit_cur : !named_pair;
         assign gate[ingress][vc][cls] = !enable || (slot_ok && fits && cross_ok);

@@ -24,6 +24,10 @@ package cps_tas_pkg;
   localparam int TLP_OVERHEAD_BYTES = 8;  // framing token and LCRC on the link
   localparam int GUARD_AGE = 6;  // cycles from ptp_time_ns to the use of a gate made from it
 
+  // EGRESS BACKLOG
+  localparam int BACKLOG_BYTES_W = 14;
+  localparam int PENDING_TLPS_W = 8;
+
   // REGISTER PORT
   localparam int REG_ADDR_W = 10;  // dword offset in function 0's space
   localparam int SELECT_W = $clog2(NUM_PORTS);
@@ -129,6 +133,23 @@ package cps_tas_pkg;
     logic [SELECT_W-1:0] first_egress;
     logic [REM_W-1:0] second;  // earliest on an egress other than first_egress
   } ingress_slot_t;
+
+  // Schedule settings of one egress, from the registers
+  typedef struct packed {
+    logic                                enable;
+    logic [RATE_W-1:0]                   rate;
+    logic [NUM_EGRESS-1:0][WEIGHT_W-1:0] weight;
+    logic [31:0]                         min_lead;
+    logic [LENGTH_W-1:0]                 min_slot;
+    logic [REM_W-1:0]                    window;
+  } sched_cfg_t;
+
+  // Table state and read data of one egress, for the registers
+  typedef struct packed {
+    table_status_t status;
+    table_event_t  events;
+    logic [31:0]   rdata;
+  } sched_report_t;
 
   // Guard time ahead of the sampled time: the guard's age and the grant-to-pins pipeline, rounded
   // up, and one more ns for the granularity of ptp_time_ns

@@ -6,7 +6,7 @@ module cps_tas_regs
     input logic clk,
     input logic rst_n,
 
-    // REGISTER PORT, one access a cycle, read data in the next cycle
+    // REGISTER PORT, one access a cycle, read data in the same cycle
     input  logic                  req_valid,
     input  logic                  req_write,
     input  logic [REG_ADDR_W-1:0] req_addr,   // dword offset
@@ -14,20 +14,11 @@ module cps_tas_regs
     input  logic [           3:0] req_strb,
     output logic [          31:0] rsp_rdata,
 
-    // SLOT TABLES
-    output table_cmd_t           table_cmd   [NUM_PORTS],
-    input  table_status_t        table_status[NUM_PORTS],
-    input  table_event_t         table_events[NUM_PORTS],
-    input  logic          [31:0] table_rdata [NUM_PORTS],
-
-    // CONFIGURATION OF EACH EGRESS PORT
-    output logic [ NUM_PORTS-1:0]               enable,
-    output logic [    RATE_W-1:0]               rate    [NUM_PORTS],
-    output logic [NUM_EGRESS-1:0][WEIGHT_W-1:0] weight  [NUM_PORTS],
-    output logic [          31:0]               min_lead[NUM_PORTS],
-    output logic [  LENGTH_W-1:0]               min_slot[NUM_PORTS],
-    output logic [     REM_W-1:0]               window  [NUM_PORTS],
-    output logic                                irq
+    // EGRESS PORTS
+    output table_cmd_t    table_cmd[NUM_PORTS],
+    input  sched_report_t report   [NUM_PORTS],
+    output sched_cfg_t    cfg      [NUM_PORTS],
+    output logic          irq
 );
 
   localparam int SELECT_FIELD_W = 3;
@@ -108,7 +99,7 @@ module cps_tas_regs
   logic                 irq_q;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_reject
-    assign reject_set[port] = table_events[port].reject;
+    assign reject_set[port] = report[port].events.reject;
   end
 
   assign int_clear = (wr && req_addr == SREG_INT_STATUS && req_strb[0]) ? req_wdata[NUM_PORTS-1:0] : '0;
@@ -150,11 +141,11 @@ module cps_tas_regs
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
     logic         here;
     logic         status_clear;
-    table_event_t report;
+    table_event_t report_events;
 
     assign here = wr && select_ok && egress == SELECT_W'(port);
     assign status_clear = here && req_addr == SREG_STATUS && req_strb[1];
-    assign report = table_events[port];
+    assign report_events = report[port].events;
 
     // Status bits that the table sets in the cycle of a clearing write stay set
     always_ff @(posedge clk) begin
@@ -165,12 +156,12 @@ module cps_tas_regs
         cancel_hit_q[port]  <= 1'b0;
         cancel_miss_q[port] <= 1'b0;
       end else begin
-        rejected_q[port]    <= report.reject || (rejected_q[port] && !(status_clear && req_wdata[8]));
-        refused_q[port]     <= report.refuse || (refused_q[port] && !(status_clear && req_wdata[9]));
-        cancel_hit_q[port]  <= report.cancel_hit || (cancel_hit_q[port] && !(status_clear && req_wdata[10]));
-        cancel_miss_q[port] <= report.cancel_miss || (cancel_miss_q[port] && !(status_clear && req_wdata[11]));
-        if (report.reject) begin
-          cause_q[port] <= report.cause;
+        rejected_q[port]    <= report_events.reject || (rejected_q[port] && !(status_clear && req_wdata[8]));
+        refused_q[port]     <= report_events.refuse || (refused_q[port] && !(status_clear && req_wdata[9]));
+        cancel_hit_q[port]  <= report_events.cancel_hit || (cancel_hit_q[port] && !(status_clear && req_wdata[10]));
+        cancel_miss_q[port] <= report_events.cancel_miss || (cancel_miss_q[port] && !(status_clear && req_wdata[11]));
+        if (report_events.reject) begin
+          cause_q[port] <= report_events.cause;
         end
       end
     end
@@ -217,17 +208,17 @@ module cps_tas_regs
       end
     end
 
-    assign enable[port]   = enable_q[port];
-    assign rate[port]     = rate_q[port];
-    assign min_lead[port] = min_lead_q[port];
-    assign min_slot[port] = min_slot_q[port];
-    assign window[port]   = window_q[port];
+    assign cfg[port].enable   = enable_q[port];
+    assign cfg[port].rate     = rate_q[port];
+    assign cfg[port].min_lead = min_lead_q[port];
+    assign cfg[port].min_slot = min_slot_q[port];
+    assign cfg[port].window   = window_q[port];
 
     for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_weight
       if (ingress < NUM_PORTS) begin : g_link
-        assign weight[port][ingress] = weight_q[port][WEIGHT_W*ingress+:WEIGHT_W];
+        assign cfg[port].weight[ingress] = weight_q[port][WEIGHT_W*ingress+:WEIGHT_W];
       end else begin : g_local
-        assign weight[port][ingress] = weight_local_q[port];
+        assign cfg[port].weight[ingress] = weight_local_q[port];
       end
     end
   end
@@ -239,7 +230,7 @@ module cps_tas_regs
     table_status_t                          state;
     logic          [NUM_PORTS*WEIGHT_W-1:0] weights;
 
-    state      = table_status[egress];
+    state      = report[egress].status;
     weights    = weight_q[egress];
     read_value = '0;
     case (req_addr)
@@ -281,22 +272,8 @@ module cps_tas_regs
     endcase
   end
 
-  logic [        31:0] rdata_q;
-  logic                data_read_q;
-  logic [SELECT_W-1:0] data_egress_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      rdata_q       <= '0;
-      data_read_q   <= 1'b0;
-      data_egress_q <= '0;
-    end else begin
-      rdata_q       <= rd ? read_value : '0;
-      data_read_q   <= rd && req_addr == SREG_DATA && select_ok;
-      data_egress_q <= egress;
-    end
-  end
-
-  assign rsp_rdata = data_read_q ? table_rdata[data_egress_q] : rdata_q;
+  // The table's read data is its shadow bank's prefetched output, so every register answers in the
+  // cycle of its access
+  assign rsp_rdata = !rd ? '0 : (req_addr == SREG_DATA && select_ok) ? report[egress].rdata : read_value;
 
 endmodule

@@ -3,9 +3,8 @@ module cps_tas_sched
   import cps_pkg::*;
   import cps_tas_pkg::*;
 #(
-    parameter int EGRESS            = 0,
-    parameter int GRANT_TO_PINS     = 6,
-    parameter int EGRESS_WAIT_BEATS = 12
+    parameter int EGRESS        = 0,
+    parameter int GRANT_TO_PINS = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,12 +29,13 @@ module cps_tas_sched
     output ahead_t        ahead,
     input  ingress_slot_t ingress_slot[NUM_PORTS],
 
-    // CANDIDATES
-    input  logic [        2:0] cand_tc    [NUM_EGRESS][NUM_VC][NUM_CLS],
-    input  logic [BEATS_W-1:0] cand_beats [NUM_EGRESS][NUM_VC][NUM_CLS],
-    input  logic               cand_stored[NUM_EGRESS][NUM_VC][NUM_CLS],
-    input  logic [ BUSY_W-1:0] stream_busy[NUM_EGRESS][NUM_VC],
-    output logic               gate       [NUM_EGRESS][NUM_VC][NUM_CLS],
+    // EGRESS LINK AND CANDIDATES
+    input  logic [BACKLOG_BYTES_W-1:0] backlog_bytes,
+    input  logic [                2:0] cand_tc      [NUM_EGRESS][NUM_VC][NUM_CLS],
+    input  logic [        BEATS_W-1:0] cand_beats   [NUM_EGRESS][NUM_VC][NUM_CLS],
+    input  logic                       cand_stored  [NUM_EGRESS][NUM_VC][NUM_CLS],
+    input  logic [         BUSY_W-1:0] stream_busy  [NUM_EGRESS][NUM_VC],
+    output logic                       gate         [NUM_EGRESS][NUM_VC][NUM_CLS],
 
     // LOOK-AHEAD FOR POWER MANAGEMENT
     output prot_slot_t              slot      [2],
@@ -105,27 +105,27 @@ module cps_tas_sched
 
   // GUARD BAND
   cps_tas_guard #(
-      .EGRESS           (EGRESS),
-      .GRANT_TO_PINS    (GRANT_TO_PINS),
-      .EGRESS_WAIT_BEATS(EGRESS_WAIT_BEATS)
+      .EGRESS       (EGRESS),
+      .GRANT_TO_PINS(GRANT_TO_PINS)
   ) u_guard (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .now_ns      (now_ns),
-      .enable      (enable),
-      .rate        (rate),
-      .window      (window),
-      .vc1_en      (vc1_en),
-      .slot        (slot),
-      .horizon_ns  (horizon_ns),
-      .named       (named),
-      .ahead       (ahead),
-      .ingress_slot(ingress_slot),
-      .cand_tc     (cand_tc),
-      .cand_beats  (cand_beats),
-      .cand_stored (cand_stored),
-      .stream_busy (stream_busy),
-      .gate        (gate)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now_ns       (now_ns),
+      .enable       (enable),
+      .rate         (rate),
+      .window       (window),
+      .vc1_en       (vc1_en),
+      .slot         (slot),
+      .horizon_ns   (horizon_ns),
+      .named        (named),
+      .ahead        (ahead),
+      .ingress_slot (ingress_slot),
+      .backlog_bytes(backlog_bytes),
+      .cand_tc      (cand_tc),
+      .cand_beats   (cand_beats),
+      .cand_stored  (cand_stored),
+      .stream_busy  (stream_busy),
+      .gate         (gate)
   );
 
 endmodule

@@ -35,12 +35,17 @@ module cps_tas_sched_checker
     input logic       [TIME_W-1:0] horizon_ns
 );
 
+  // Checkers are not synthesized, so this one alone may rely on an initial value
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // SWAP
   a_swap_at_start :
-  assert property (@(posedge clk) disable iff (!rst_n) swap |-> pending && now_ns >= start_ns);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) swap |-> pending && now_ns >= start_ns);
 
   a_swap_first_cycle :
-  assert property (@(posedge clk) disable iff (!rst_n) swap && $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) swap && $past(
       pending && ready
   ) && $past(
       start_ns
@@ -49,60 +54,66 @@ module cps_tas_sched_checker
   ) < start_ns);
 
   a_swap_not_missed :
-  assert property (@(posedge clk) disable iff (!rst_n) pending && ready && now_ns >= start_ns |-> swap);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pending && ready && now_ns >= start_ns |-> swap);
 
   a_swap_checked_table :
-  assert property (@(posedge clk) disable iff (!rst_n) swap |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) swap |->
       ready && !scanning && !scan_short && bank_count[!active_bank] != '0
       && bank_count[!active_bank] <= COUNT_W'(SLOT_ENTRIES));
 
   a_swap_changes_bank :
-  assert property (@(posedge clk) disable iff (!rst_n) swap |=> active && active_bank != $past(
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) swap |=> active && active_bank != $past(
       active_bank
   ) && !pending);
 
   a_bank_only_at_swap :
-  assert property (@(posedge clk) disable iff (!rst_n) active_bank != $past(active_bank) |-> $past(swap));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) active_bank != $past(
+      active_bank
+  ) |-> $past(
+      swap
+  ));
 
   // BANK PORTS
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     a_one_user :
-    assert property (@(posedge clk) disable iff (!rst_n) $onehot0({walk_read[bank], scan_read[bank], sw_access[bank]}));
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
+        {walk_read[bank], scan_read[bank], sw_access[bank]}
+    ));
 
     a_write_shadow_only :
-    assert property (@(posedge clk) disable iff (!rst_n) ram_write[bank] |->
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ram_write[bank] |->
         !pending && active_bank != 1'(bank) && !walk_running[bank]);
 
     a_walk_role :
-    assert property (@(posedge clk) disable iff (!rst_n) walk_running[bank] |=>
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_running[bank] |=>
         (active && active_bank == 1'(bank)) || (pending && ready && active_bank != 1'(bank)) || $past(
         swap
     ) || !walk_running[bank]);
 
     a_walk_index :
-    assert property (@(posedge clk) disable iff (!rst_n) walk_read[bank] |->
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_read[bank] |->
         COUNT_W'(walk_index[bank]) < bank_count[bank]);
   end
 
   a_scan_bound :
-  assert property (@(posedge clk) disable iff (!rst_n) scanning |-> scan_issued <= bank_count[!active_bank]);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) scanning |-> scan_issued <= bank_count[!active_bank]);
 
   // LOOK-AHEAD
   a_slot_ordered :
-  assert property (@(posedge clk) disable iff (!rst_n) slot[1].valid |->
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot[1].valid |->
       slot[0].valid && slot[0].end_ns <= slot[1].start_ns);
 
   for (genvar index = 0; index < 2; index++) begin : g_slot
     a_slot_shape :
-    assert property (@(posedge clk) disable iff (!rst_n) slot[index].valid |->
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) slot[index].valid |->
         slot[index].start_ns < slot[index].end_ns && slot[index].start_ns < horizon_ns
         && |slot[index].ingress && |slot[index].tc);
   end
 
   c_swap :
-  cover property (@(posedge clk) disable iff (!rst_n) swap);
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) swap);
 
   c_replace :
-  cover property (@(posedge clk) disable iff (!rst_n) pending && ready && start_ns != $past(start_ns));
+  cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) pending && ready && start_ns != $past(start_ns));
 
 endmodule

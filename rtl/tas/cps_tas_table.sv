@@ -14,7 +14,7 @@ module cps_tas_table
     input  table_cmd_t           cmd,
     output table_status_t        status,
     output table_event_t         events,    // in the cycle of their cause
-    output logic          [31:0] read_data, // TABLE_DATA, the cycle after its read
+    output logic          [31:0] read_data, // TABLE_DATA, in the cycle of its read
 
     // WALKERS, one for each bank
     input  logic        [           1:0] walk_read_en,
@@ -90,12 +90,13 @@ module cps_tas_table
   logic                      scan_short_q;
   logic        [NAMED_W-1:0] scan_named_q;
   logic                      scan_issue;
+  logic                      scan_drop;  // the check ends without a result this cycle
   logic                      scan_done;
   logic                      pending_bank;
   slot_entry_t               scan_entry;
 
   assign pending_bank = !bank_q;
-  assign scan_issue = scanning_q && scan_issued_q < count_q[pending_bank] && !walk_read_en[pending_bank];
+  assign scan_issue = scanning_q && scan_issued_q < count_q[pending_bank] && !walk_read_en[pending_bank] && !scan_drop;
   assign scan_done = scanning_q && scan_issued_q == count_q[pending_bank] && !scan_inflight_q;
   assign scan_entry = bank_data[pending_bank];
 
@@ -117,13 +118,12 @@ module cps_tas_table
   assign time_reached = now_ns >= start_q;
   assign swap = pending_q && ready_q && time_reached;
   assign late = pending_q && !ready_q && time_reached;
+  assign scan_drop = late || (cmd.valid && cmd.op == TOP_CANCEL);
 
   // SOFTWARE ACCESS TO THE SHADOW BANK
   logic sw_write;
   logic sw_read;
   logic sw_refuse;
-  logic sw_read_q;
-
   logic sw_busy;
 
   assign sw_busy   = pending_q || walk_read_en[!bank_q];
@@ -221,6 +221,37 @@ module cps_tas_table
     next_events.refuse = sw_refuse;
   end
 
+  // SHADOW PREFETCH
+  // The register port takes read data in the cycle of the access, one cycle sooner than a bank
+  // can answer, so the shadow bank's output is kept on the entry at TABLE_INDEX. It is read again
+  // after every access that moves the index, a write, a swap and every other use of the bank.
+  logic                  next_shadow;
+  logic [SLOT_IDX_W-1:0] next_index;
+  logic                  fresh_q;  // the shadow bank's output is the entry at index_q
+  logic                  shadow_used;
+  logic                  prefetch;
+
+  always_comb begin
+    next_index = index_q;
+    if (cmd.valid && cmd.op == TOP_INDEX) begin
+      next_index = cmd.data[SLOT_IDX_W-1:0];
+    end else if (sw_write || sw_read) begin
+      next_index = index_q + SLOT_IDX_W'(1);
+    end
+  end
+
+  assign next_shadow = !next_bank;
+  assign shadow_used = walk_read_en[next_shadow] || (scan_issue && pending_bank == next_shadow) || sw_write;
+  assign prefetch = !next_pending && !shadow_used && (!fresh_q || next_index != index_q || swap);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fresh_q <= 1'b0;
+    end else begin
+      fresh_q <= prefetch || (fresh_q && !next_pending && !shadow_used && next_index == index_q && !swap);
+    end
+  end
+
   // CONTROL REGISTERS
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -244,11 +275,7 @@ module cps_tas_table
       if (cmd.valid && cmd.op == TOP_COMMIT && !lead_short && !count_bad) begin
         start_q <= commit_start;
       end
-      if (cmd.valid && cmd.op == TOP_INDEX) begin
-        index_q <= cmd.data[SLOT_IDX_W-1:0];
-      end else if (sw_write || sw_read) begin
-        index_q <= index_q + SLOT_IDX_W'(1);
-      end
+      index_q <= next_index;
       if (cmd.valid && cmd.op == TOP_COUNT && !sw_busy) begin
         count_q[!bank_q] <= cmd.data[COUNT_W-1:0];
       end
@@ -304,13 +331,17 @@ module cps_tas_table
     logic [SLOT_IDX_W-1:0] addr;
     logic                  scan_here;
     logic                  sw_here;
+    logic                  prefetch_here;
     logic [   ENTRY_W-1:0] word;
 
     assign scan_here = scan_issue && pending_bank == 1'(bank);
-    assign sw_here = (sw_write || sw_read) && bank_q != 1'(bank);
-    assign enable = walk_read_en[bank] || scan_here || sw_here;
-    assign write_en = sw_write && sw_here;
-    assign addr = walk_read_en[bank] ? walk_read_index[bank] : scan_here ? scan_issued_q[SLOT_IDX_W-1:0] : index_q;
+    assign sw_here = sw_write && bank_q != 1'(bank);
+    assign prefetch_here = prefetch && next_shadow == 1'(bank);
+    assign enable = walk_read_en[bank] || scan_here || sw_here || prefetch_here;
+    assign write_en = sw_here;
+    assign addr = walk_read_en[bank] ? walk_read_index[bank] :
+                  scan_here ? scan_issued_q[SLOT_IDX_W-1:0] :
+                  prefetch_here ? next_index : index_q;
 
     cps_ram_1rw #(
         .DEPTH(SLOT_ENTRIES),
@@ -328,23 +359,7 @@ module cps_tas_table
   end
 
   // SOFTWARE READ DATA
-  logic sw_read_bank_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sw_read_q <= 1'b0;
-    end else begin
-      sw_read_q <= sw_read;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (sw_read) begin
-      sw_read_bank_q <= !bank_q;
-    end
-  end
-
-  assign read_data = sw_read_q ? bank_data[sw_read_bank_q] : '0;
+  assign read_data = sw_read ? bank_data[!bank_q] : '0;
 
   // OUTPUTS
   always_comb begin

@@ -221,18 +221,89 @@ module cps_top
   end
 
   // EGRESS SCHEDULERS, the last one serves the local sink
-  for (genvar egr = 0; egr < NUM_EGRESS; egr++) begin : g_sched
-    cps_tas #(
+  logic [cps_tas_pkg::TIME_W-1:0] sched_now_ns;
+  cps_tas_pkg::table_cmd_t sched_cmd[NUM_PORTS];
+  cps_tas_pkg::sched_cfg_t sched_cfg[NUM_PORTS];
+  cps_tas_pkg::sched_report_t sched_report[NUM_PORTS];
+  cps_tas_pkg::ahead_t sched_ahead[NUM_PORTS];
+  cps_tas_pkg::ingress_slot_t sched_ingress_slot[NUM_PORTS];
+  logic [cps_tas_pkg::BUSY_W-1:0] stream_busy[NUM_EGRESS][NUM_VC];
+  logic [NUM_EGRESS-1:0][NUM_VC-1:0] stream_accept;
+  logic [NUM_EGRESS-1:0][NUM_VC-1:0][BEATS_W-1:0] stream_accept_beats;
+  logic [NUM_EGRESS-1:0][NUM_VC-1:0] stream_take;
+  logic [NUM_EGRESS-1:0][NUM_VC-1:0] stream_take_eop;
+  logic [2**PORT_W-1:0][BEATS_W-1:0] grant_beats;  // padded for any acc_egress
+  logic [NUM_PORTS-1:0] tx_tlp_end;
+
+  assign tx_tlp_end = tx_valid & tx_ready & tx_eop;
+
+  for (genvar egr = 0; egr < 2 ** PORT_W; egr++) begin : g_grant_beats
+    if (egr < NUM_EGRESS) begin : g_egress
+      assign grant_beats[egr] = grant[egr].gnt_beats;
+    end else begin : g_none
+      assign grant_beats[egr] = '0;
+    end
+  end
+
+  for (genvar source = 0; source < NUM_EGRESS; source++) begin : g_stream_use
+    for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
+      assign stream_accept[source][vc] = accept[source].acc_valid[vc];
+      assign stream_accept_beats[source][vc] = grant_beats[accept[source].acc_egress[vc]];
+      assign stream_take[source][vc] = stream[source*NUM_VC+vc].valid && stream[source*NUM_VC+vc].ready;
+      assign stream_take_eop[source][vc] = stream[source*NUM_VC+vc].beat.eop;
+    end
+  end
+
+  cps_tas_common u_sched_common (
+      .clk         (clk),
+      .rst_n       (pcie_rst_n),
+      .src_rst_n   ({pcie_rst_n, slice_rst_n}),
+      .ptp_time_ns (ptp_time_ns),
+      .now_ns      (sched_now_ns),
+      .accept      (stream_accept),
+      .accept_beats(stream_accept_beats),
+      .take        (stream_take),
+      .take_eop    (stream_take_eop),
+      .stream_busy (stream_busy),
+      .ahead       (sched_ahead),
+      .ingress_slot(sched_ingress_slot)
+  );
+
+  for (genvar egr = 0; egr < NUM_PORTS; egr++) begin : g_sched
+    cps_tas_egress #(
         .EGRESS(egr)
     ) u_tas (
-        .clk   (clk),
-        .rst_n (pcie_rst_n),
-        .cand  (cand),
-        .crd   (credit[egr]),
-        .route (route),
-        .gnt   (grant[egr])
+        .clk         (clk),
+        .rst_n       (pcie_rst_n),
+        .now_ns      (sched_now_ns),
+        .cfg         (sched_cfg[egr]),
+        .table_cmd   (sched_cmd[egr]),
+        .report      (sched_report[egr]),
+        .ahead       (sched_ahead[egr]),
+        .ingress_slot(sched_ingress_slot),
+        .stream_busy (stream_busy),
+        .backlog_dw  (egress_backlog_dw[egr]),
+        .link_end    (tx_tlp_end[egr]),
+        .prot_slot   (),
+        .cand        (cand),
+        .crd         (credit[egr]),
+        .route       (route),
+        .gnt         (grant[egr])
     );
   end
+
+  cps_tas #(
+      .EGRESS(LOCAL_PORT)
+  ) u_local_tas (
+      .clk      (clk),
+      .rst_n    (pcie_rst_n),
+      .cand     (cand),
+      .crd      (credit[LOCAL_PORT]),
+      .route    (route),
+      .gnt      (grant[LOCAL_PORT]),
+      .cand_open('1),
+      .weight   ({NUM_EGRESS{cps_tas_pkg::WEIGHT_W'(1)}})
+  );
 
   // CROSSBAR
   logic [NUM_EGRESS-1:0] fabric_rst_n;
@@ -278,7 +349,10 @@ module cps_top
       .lsink_crd    (credit[LOCAL_PORT]),
       .lcand        (cand[LOCAL_PORT]),
       .lacc         (accept[LOCAL_PORT]),
-      .lstrm        (stream[LOCAL_PORT*NUM_VC+:NUM_VC])
+      .lstrm        (stream[LOCAL_PORT*NUM_VC+:NUM_VC]),
+      .sched_cmd    (sched_cmd),
+      .sched_cfg    (sched_cfg),
+      .sched_report (sched_report)
   );
 
   // POWER

@@ -4,7 +4,6 @@ module tb;
   import cps_tas_pkg::*;
 
   localparam int GRANT_TO_PINS = 6;
-  localparam int EGRESS_WAIT = 12;
   localparam int DELAY = guard_delay_ns(GRANT_TO_PINS);
   localparam int HIST = 16;
   localparam int SETTLE = 6;  // cycles the look-ahead may lag a commit, cancel or swap
@@ -93,55 +92,63 @@ module tb;
   end
 
   // DESIGN UNDER TEST
-  logic                                         req_valid;
-  logic                                         req_write;
-  logic          [REG_ADDR_W-1:0]               req_addr;
-  logic          [          31:0]               req_wdata;
-  logic          [           3:0]               req_strb;
-  logic          [          31:0]               rsp_rdata;
-  logic          [ NUM_PORTS-1:0]               vc1_en;
-  logic          [           2:0]               cand_tc     [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
-  logic          [   BEATS_W-1:0]               cand_beats  [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
-  logic                                         cand_stored [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
-  logic          [    BUSY_W-1:0]               stream_busy [NUM_EGRESS] [    NUM_VC];
-  logic                                         gate        [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC] [NUM_CLS];
-  prot_slot_t                                   slot        [ NUM_PORTS] [         2];
-  logic          [    TIME_W-1:0]               horizon_ns  [ NUM_PORTS];
-  logic                                         irq;
+  logic                                              req_valid;
+  logic                                              req_write;
+  logic          [     REG_ADDR_W-1:0]               req_addr;
+  logic          [               31:0]               req_wdata;
+  logic          [                3:0]               req_strb;
+  logic          [               31:0]               rsp_rdata;
+  logic          [      NUM_PORTS-1:0]               vc1_en;
+  logic          [                2:0]               cand_tc     [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
+  logic          [        BEATS_W-1:0]               cand_beats  [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
+  logic                                              cand_stored [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
+  logic          [         BUSY_W-1:0]               stream_busy [NUM_EGRESS] [    NUM_VC];
+  logic          [BACKLOG_BYTES_W-1:0]               backlog     [ NUM_PORTS];
+  logic                                              gate        [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC] [NUM_CLS];
+  prot_slot_t                                        slot        [ NUM_PORTS] [         2];
+  logic          [         TIME_W-1:0]               horizon_ns  [ NUM_PORTS];
+  logic                                              irq;
 
-  table_cmd_t                                   table_cmd   [ NUM_PORTS];
-  table_status_t                                table_status[ NUM_PORTS];
-  table_event_t                                 table_events[ NUM_PORTS];
-  logic          [          31:0]               table_rdata [ NUM_PORTS];
-  logic          [ NUM_PORTS-1:0]               enable;
-  logic          [    RATE_W-1:0]               rate        [ NUM_PORTS];
-  logic          [NUM_EGRESS-1:0][WEIGHT_W-1:0] weight      [ NUM_PORTS];
-  logic          [          31:0]               min_lead    [ NUM_PORTS];
-  logic          [  LENGTH_W-1:0]               min_slot    [ NUM_PORTS];
-  logic          [     REM_W-1:0]               window      [ NUM_PORTS];
-  ahead_t                                       ahead       [ NUM_PORTS];
-  ingress_slot_t                                ingress_slot[ NUM_PORTS];
+  table_cmd_t                                        table_cmd   [ NUM_PORTS];
+  table_status_t                                     table_status[ NUM_PORTS];
+  table_event_t                                      table_events[ NUM_PORTS];
+  logic          [               31:0]               table_rdata [ NUM_PORTS];
+  logic          [      NUM_PORTS-1:0]               enable;
+  logic          [         RATE_W-1:0]               rate        [ NUM_PORTS];
+  logic          [     NUM_EGRESS-1:0][WEIGHT_W-1:0] weight      [ NUM_PORTS];
+  logic          [               31:0]               min_lead    [ NUM_PORTS];
+  logic          [       LENGTH_W-1:0]               min_slot    [ NUM_PORTS];
+  logic          [          REM_W-1:0]               window      [ NUM_PORTS];
+  ahead_t                                            ahead       [ NUM_PORTS];
+  ingress_slot_t                                     ingress_slot[ NUM_PORTS];
+  sched_report_t                                     report      [ NUM_PORTS];
+  sched_cfg_t                                        cfg         [ NUM_PORTS];
+
+  for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_port
+    assign report[egress].status = table_status[egress];
+    assign report[egress].events = table_events[egress];
+    assign report[egress].rdata  = table_rdata[egress];
+    assign enable[egress]        = cfg[egress].enable;
+    assign rate[egress]          = cfg[egress].rate;
+    assign weight[egress]        = cfg[egress].weight;
+    assign min_lead[egress]      = cfg[egress].min_lead;
+    assign min_slot[egress]      = cfg[egress].min_slot;
+    assign window[egress]        = cfg[egress].window;
+  end
 
   cps_tas_regs u_regs (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req_valid   (req_valid),
-      .req_write   (req_write),
-      .req_addr    (req_addr),
-      .req_wdata   (req_wdata),
-      .req_strb    (req_strb),
-      .rsp_rdata   (rsp_rdata),
-      .table_cmd   (table_cmd),
-      .table_status(table_status),
-      .table_events(table_events),
-      .table_rdata (table_rdata),
-      .enable      (enable),
-      .rate        (rate),
-      .weight      (weight),
-      .min_lead    (min_lead),
-      .min_slot    (min_slot),
-      .window      (window),
-      .irq         (irq)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(req_valid),
+      .req_write(req_write),
+      .req_addr (req_addr),
+      .req_wdata(req_wdata),
+      .req_strb (req_strb),
+      .rsp_rdata(rsp_rdata),
+      .table_cmd(table_cmd),
+      .report   (report),
+      .cfg      (cfg),
+      .irq      (irq)
   );
 
   cps_tas_cross u_cross (
@@ -153,47 +160,48 @@ module tb;
 
   for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_sched
     cps_tas_sched #(
-        .EGRESS           (egress),
-        .GRANT_TO_PINS    (GRANT_TO_PINS),
-        .EGRESS_WAIT_BEATS(EGRESS_WAIT)
+        .EGRESS       (egress),
+        .GRANT_TO_PINS(GRANT_TO_PINS)
     ) u_sched (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .now_ns      (now_ns),
-        .enable      (enable[egress]),
-        .rate        (rate[egress]),
-        .min_lead    (min_lead[egress]),
-        .min_slot    (min_slot[egress]),
-        .window      (window[egress]),
-        .vc1_en      (vc1_en[egress]),
-        .table_cmd   (table_cmd[egress]),
-        .table_status(table_status[egress]),
-        .table_events(table_events[egress]),
-        .table_rdata (table_rdata[egress]),
-        .ahead       (ahead[egress]),
-        .ingress_slot(ingress_slot),
-        .cand_tc     (cand_tc),
-        .cand_beats  (cand_beats),
-        .cand_stored (cand_stored),
-        .stream_busy (stream_busy),
-        .gate        (gate[egress]),
-        .slot        (slot[egress]),
-        .horizon_ns  (horizon_ns[egress])
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .now_ns       (now_ns),
+        .enable       (enable[egress]),
+        .rate         (rate[egress]),
+        .min_lead     (min_lead[egress]),
+        .min_slot     (min_slot[egress]),
+        .window       (window[egress]),
+        .vc1_en       (vc1_en[egress]),
+        .table_cmd    (table_cmd[egress]),
+        .table_status (table_status[egress]),
+        .table_events (table_events[egress]),
+        .table_rdata  (table_rdata[egress]),
+        .ahead        (ahead[egress]),
+        .ingress_slot (ingress_slot),
+        .backlog_bytes(backlog[egress]),
+        .cand_tc      (cand_tc),
+        .cand_beats   (cand_beats),
+        .cand_stored  (cand_stored),
+        .stream_busy  (stream_busy),
+        .gate         (gate[egress]),
+        .slot         (slot[egress]),
+        .horizon_ns   (horizon_ns[egress])
     );
   end
 
   // HISTORY, indexed by cycle
-  u64                            hist_ptp         [HIST];
-  u64                            hist_real_ps     [HIST];
-  u64                            hist_now         [HIST];
-  prot_slot_t                    hist_slot        [HIST] [ NUM_PORTS] [     2];
-  u64                            hist_horizon     [HIST] [ NUM_PORTS];
-  logic          [         15:0] hist_rate        [HIST] [ NUM_PORTS];
-  logic          [         15:0] hist_window      [HIST] [ NUM_PORTS];
-  logic          [NUM_PORTS-1:0] hist_enable      [HIST];
-  logic          [   BUSY_W-1:0] hist_busy        [HIST] [NUM_EGRESS] [NUM_VC];
-  ingress_slot_t                 hist_ingress_slot[HIST] [ NUM_PORTS];
-  ahead_t                        hist_ahead       [HIST] [ NUM_PORTS];
+  u64                                  hist_ptp         [HIST];
+  u64                                  hist_real_ps     [HIST];
+  u64                                  hist_now         [HIST];
+  prot_slot_t                          hist_slot        [HIST] [ NUM_PORTS] [     2];
+  u64                                  hist_horizon     [HIST] [ NUM_PORTS];
+  logic          [               15:0] hist_rate        [HIST] [ NUM_PORTS];
+  logic          [               15:0] hist_window      [HIST] [ NUM_PORTS];
+  logic          [      NUM_PORTS-1:0] hist_enable      [HIST];
+  logic          [         BUSY_W-1:0] hist_busy        [HIST] [NUM_EGRESS] [NUM_VC];
+  logic          [BACKLOG_BYTES_W-1:0] hist_backlog     [HIST] [ NUM_PORTS];
+  ingress_slot_t                       hist_ingress_slot[HIST] [ NUM_PORTS];
+  ahead_t                              hist_ahead       [HIST] [ NUM_PORTS];
 
   function automatic int at(longint back);
     return int'((cycle - back) % HIST);
@@ -656,7 +664,7 @@ module tb;
           bit admit_cur;
           bit admit_next;
           int which;
-          u64 wait_beats;
+          u64 ahead_bytes;
           u64 need;
           bit fits;
           bit slot_ok;
@@ -671,10 +679,10 @@ module tb;
               (!current[1] || pair_in(seen[1].ingress, seen[1].tc, ingress, tc));
           admit_next = link1 && next_valid && pair_in(seen[next_index].ingress, seen[next_index].tc, ingress, tc);
           which = admit_next ? 1 : 0;
-          wait_beats = u64'(hist_busy[at(1)][ingress][vc]);
+          ahead_bytes = u64'(hist_busy[at(0)][ingress][vc]) * BEAT_BYTES;
+          if (ahead_bytes < u64'(hist_backlog[at(0)][egress])) ahead_bytes = u64'(hist_backlog[at(0)][egress]);
           cross_ok = 1'b1;
-          if (wait_beats < EGRESS_WAIT) wait_beats = EGRESS_WAIT;
-          need = (beats + wait_beats) * BEAT_BYTES + TLP_OVERHEAD_BYTES;
+          need = beats * BEAT_BYTES + ahead_bytes + TLP_OVERHEAD_BYTES;
           fits = need <= allow[which] && (stored || window_ok[which]);
           slot_ok = cur_valid ? admit_cur : !named_pair;
           if (link1 && ingress < NUM_PORTS) begin
@@ -710,7 +718,7 @@ module tb;
               u64 slot_start_ps;
               u64 slot_stop_ps;
               admitted = link1 && pair_in(list[item].ingress, list[item].tc, ingress, tc);
-              bytes = (beats + wait_beats) * BEAT_BYTES + TLP_OVERHEAD_BYTES;
+              bytes = need;
               slot_start_ps = list[item].start * 1000;
               slot_stop_ps = list[item].stop * 1000;
               if (admitted) begin
@@ -777,19 +785,11 @@ module tb;
       hist_ingress_slot[slot_index][egress] = ingress_slot[egress];
     end
     hist_busy[slot_index] = stream_busy;
+    hist_backlog[slot_index] = backlog;
 
     if (!rst_n) begin
       reset_reference();
     end else begin
-      // READ DATA of the previous cycle's access
-      if (expect_valid) begin
-        reads_checked++;
-        if (rsp_rdata !== expect_rdata) begin
-          fail($sformatf("read data %h, expected %h", rsp_rdata, expect_rdata));
-        end
-      end
-      expect_valid = 1'b0;
-
       // STATE
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
         if (table_status[egress].pending !== ref_e[egress].pending
@@ -844,6 +844,15 @@ module tb;
         end
         access (req_write, int'(req_addr), req_wdata, req_strb, hist_now[at(1)]);
       end
+
+      // READ DATA, in the cycle of the access
+      if (expect_valid) begin
+        reads_checked++;
+        if (rsp_rdata !== expect_rdata) begin
+          fail($sformatf("read data %h, expected %h", rsp_rdata, expect_rdata));
+        end
+      end
+      expect_valid = 1'b0;
     end
   end
 
@@ -873,10 +882,10 @@ module tb;
     req_write <= 1'b0;
     req_addr  <= addr;
     req_strb  <= '0;
+    @(negedge clk);
+    data = rsp_rdata;
     @(posedge clk);
     idle();
-    @(posedge clk);
-    data = rsp_rdata;
   endtask
 
   // Commit with the start given as a lead after the write time that the design will use
@@ -1097,6 +1106,9 @@ module tb;
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
         stream_busy[ingress][vc] <= ($urandom_range(3) == 0) ? BUSY_W'($urandom_range(40)) : '0;
+        if (ingress < NUM_PORTS && vc == 0) begin
+          backlog[ingress] <= ($urandom_range(2) == 0) ? '0 : BACKLOG_BYTES_W'($urandom_range(1200));
+        end
         for (int cls = 0; cls < NUM_CLS; cls++) begin
           cand_tc[ingress][vc][cls]     <= 3'($urandom);
           cand_beats[ingress][vc][cls]  <= BEATS_W'(1 + $urandom_range(MAX_TLP_BEATS - 1));

@@ -1,0 +1,206 @@
+// Scheduler of one egress port: the time-aware gate in front of the grant arbiter.
+module cps_tas_egress
+  import cps_pkg::*;
+  import cps_tas_pkg::*;
+#(
+    parameter int EGRESS = 0,
+    parameter int GRANT_TO_PINS = 6,  // cycles from the grant decision to the first beat at the pins
+    parameter int ACCEPT_TO_BACKLOG = 1  // cycles from an accept until backlog_dw counts the TLP
+) (
+    input logic clk,
+    input logic rst_n,
+
+    // TIME AND REGISTERS
+    input  logic          [TIME_W-1:0] now_ns,     // ptp_time_ns through one register
+    input  sched_cfg_t                 cfg,
+    input  table_cmd_t                 table_cmd,
+    output sched_report_t              report,
+
+    // OTHER EGRESSES AND INGRESS STREAMS
+    output ahead_t                     ahead,
+    input  ingress_slot_t              ingress_slot[ NUM_PORTS],
+    input  logic          [BUSY_W-1:0] stream_busy [NUM_EGRESS][NUM_VC],
+
+    // EGRESS LINK
+    input logic [BACKLOG_DW_W-1:0] backlog_dw,  // dwords accepted and not yet on the link
+    input logic                    link_end,    // a TLP's last beat left at the TX pins
+
+    // POWER MANAGEMENT
+    output prot_slot_t prot_slot,
+
+    // GRANT ARBITER
+    cps_cand_if.sched  cand [NUM_EGRESS],
+    cps_credit_if.user crd,
+    cps_route_if.user  route,
+    cps_grant_if.sched gnt
+);
+
+  localparam int LAG_STAGES = ACCEPT_TO_BACKLOG > 1 ? ACCEPT_TO_BACKLOG - 1 : 1;
+
+  if (ACCEPT_TO_BACKLOG < 1) begin : g_lag_check
+    $error("cps_tas_egress: backlog_dw must count an accepted TLP no sooner than the next cycle");
+  end
+
+  // CANDIDATES
+  logic [           2:0]                          cand_tc    [NUM_EGRESS][NUM_VC][NUM_CLS];
+  logic [   BEATS_W-1:0]                          cand_beats [NUM_EGRESS][NUM_VC][NUM_CLS];
+  logic                                           cand_stored[NUM_EGRESS][NUM_VC][NUM_CLS];
+  logic                                           gate       [NUM_EGRESS][NUM_VC][NUM_CLS];
+  logic [NUM_EGRESS-1:0][NUM_VC-1:0][NUM_CLS-1:0] cand_open;
+
+  for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_cand
+    for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
+      for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
+        assign cand_tc[ingress][vc][cls]     = cand[ingress].desc[EGRESS][vc][cls].tc;
+        assign cand_beats[ingress][vc][cls]  = cand[ingress].desc[EGRESS][vc][cls].beats;
+        assign cand_stored[ingress][vc][cls] = cand[ingress].stored[EGRESS][vc][cls];
+        assign cand_open[ingress][vc][cls]   = gate[ingress][vc][cls];
+      end
+    end
+  end
+
+  // BACKLOG
+  // What is ahead of a new grant on the link: the dwords that cps_tx holds, the framing of every
+  // TLP accepted and not yet ended at the pins, and the grant in flight and accepted ones that
+  // backlog_dw does not count yet at their beats. A grant counts from the cycle after it is made,
+  // so the next decision sees it, and a declined one is dropped in the cycle of its answer.
+  logic                       accepted;
+  logic [BACKLOG_BYTES_W-1:0] grant_bytes;
+  logic [ PENDING_TLPS_W-1:0] pending_tlps_q;
+  logic [BACKLOG_BYTES_W-1:0] lag_sum;
+  logic                       lag_empty;
+  logic [BACKLOG_BYTES_W+1:0] backlog_sum;
+  logic [BACKLOG_BYTES_W-1:0] backlog_bytes;
+
+  assign accepted = gnt.gnt_valid && gnt.gnt_acc;
+  assign grant_bytes = BACKLOG_BYTES_W'(gnt.gnt_beats) * BACKLOG_BYTES_W'(BEAT_BYTES);
+
+  if (ACCEPT_TO_BACKLOG > 1) begin : g_lag
+    logic [BACKLOG_BYTES_W-1:0] lag_bytes_q[LAG_STAGES];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int stage = 0; stage < LAG_STAGES; stage++) begin
+          lag_bytes_q[stage] <= '0;
+        end
+      end else begin
+        lag_bytes_q[0] <= accepted ? grant_bytes : '0;
+        for (int stage = 1; stage < LAG_STAGES; stage++) begin
+          lag_bytes_q[stage] <= lag_bytes_q[stage-1];
+        end
+      end
+    end
+
+    always_comb begin
+      lag_sum   = '0;
+      lag_empty = 1'b1;
+      for (int stage = 0; stage < LAG_STAGES; stage++) begin
+        lag_sum += lag_bytes_q[stage];
+        lag_empty &= lag_bytes_q[stage] == '0;
+      end
+    end
+  end else begin : g_no_lag
+    assign lag_sum   = '0;
+    assign lag_empty = 1'b1;
+  end
+
+  // The count restarts whenever the egress holds nothing, so a TLP that cps_tx drops without
+  // sending cannot hold it up for long.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pending_tlps_q <= '0;
+    end else if (backlog_dw == '0 && lag_empty) begin
+      pending_tlps_q <= PENDING_TLPS_W'(accepted);
+    end else if (accepted && !link_end && !(&pending_tlps_q)) begin
+      pending_tlps_q <= pending_tlps_q + PENDING_TLPS_W'(1);
+    end else if (!accepted && link_end && pending_tlps_q != '0) begin
+      pending_tlps_q <= pending_tlps_q - PENDING_TLPS_W'(1);
+    end
+  end
+
+  assign backlog_sum = (BACKLOG_BYTES_W + 2)'({backlog_dw, 2'b00})
+      + (BACKLOG_BYTES_W + 2)'(pending_tlps_q) * (BACKLOG_BYTES_W + 2)'(TLP_OVERHEAD_BYTES)
+      + (BACKLOG_BYTES_W + 2)'(lag_sum)
+      + (gnt.gnt_valid ? (BACKLOG_BYTES_W + 2)'(grant_bytes) + (BACKLOG_BYTES_W + 2)'(TLP_OVERHEAD_BYTES) : '0);
+  assign backlog_bytes = (|backlog_sum[BACKLOG_BYTES_W+1:BACKLOG_BYTES_W]) ? '1 : backlog_sum[BACKLOG_BYTES_W-1:0];
+
+  // TIME-AWARE PART
+  prot_slot_t              slot       [2];
+  logic       [TIME_W-1:0] horizon_ns;
+
+  cps_tas_sched #(
+      .EGRESS       (EGRESS),
+      .GRANT_TO_PINS(GRANT_TO_PINS)
+  ) u_sched (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .now_ns       (now_ns),
+      .enable       (cfg.enable),
+      .rate         (cfg.rate),
+      .min_lead     (cfg.min_lead),
+      .min_slot     (cfg.min_slot),
+      .window       (cfg.window),
+      .vc1_en       (route.vc1_en[EGRESS]),
+      .table_cmd    (table_cmd),
+      .table_status (report.status),
+      .table_events (report.events),
+      .table_rdata  (report.rdata),
+      .ahead        (ahead),
+      .ingress_slot (ingress_slot),
+      .backlog_bytes(backlog_bytes),
+      .cand_tc      (cand_tc),
+      .cand_beats   (cand_beats),
+      .cand_stored  (cand_stored),
+      .stream_busy  (stream_busy),
+      .gate         (gate),
+      .slot         (slot),
+      .horizon_ns   (horizon_ns)
+  );
+
+  // LOOK-AHEAD FOR POWER MANAGEMENT
+  // One slot stands for both in the look-ahead: it starts with the first, names the ingress ports
+  // of both and ends at the horizon, after which any port may be named. With no slot in view the
+  // horizon itself is given, naming every port.
+  prot_slot_t next_slot;
+  prot_slot_t prot_slot_q;
+
+  always_comb begin
+    next_slot          = '0;
+    next_slot.valid    = cfg.enable && (report.status.active || report.status.pending);
+    next_slot.start_ns = slot[0].valid ? slot[0].start_ns : horizon_ns;
+    next_slot.end_ns   = horizon_ns;
+    if (!slot[0].valid) begin
+      next_slot.ingress = '1;
+      next_slot.tc      = '1;
+    end else begin
+      next_slot.ingress = slot[0].ingress | (slot[1].valid ? slot[1].ingress : '0);
+      next_slot.tc      = slot[0].tc | (slot[1].valid ? slot[1].tc : '0);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prot_slot_q <= '0;
+    end else begin
+      prot_slot_q <= next_slot;
+    end
+  end
+
+  assign prot_slot = prot_slot_q;
+
+  // GRANT ARBITER
+  cps_tas #(
+      .EGRESS  (EGRESS),
+      .WEIGHT_W(WEIGHT_W)
+  ) u_tas (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .cand     (cand),
+      .crd      (crd),
+      .route    (route),
+      .gnt      (gnt),
+      .cand_open(cand_open),
+      .weight   (cfg.weight)
+  );
+
+endmodule
