@@ -6,8 +6,8 @@ lint_off -rule SYMRSVDWORD -file "*rtl/if/*.sv" -match "*abort*"
 // Scheduler checkers hold their assertions until a reset has been seen
 lint_off -rule PROCASSINIT -file "*rtl/tas/*_checker.sv" -match "*'reset_seen'*"
 
-// For power management, which is not in the build yet
-lint_off -rule PINCONNECTEMPTY -file "*rtl/top/cps_top.sv" -match "*'prot_slot'*"
+// Read by power management once it is connected
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cps_top.sv" -match "*'prot_slot'*"
 
 // Read by the schedule and power management, which are not in the build yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cps_top.sv" -match "*'ptp_time_ns'*"

@@ -227,6 +227,7 @@ module cps_top
   cps_tas_pkg::sched_report_t sched_report[NUM_PORTS];
   cps_tas_pkg::ahead_t sched_ahead[NUM_PORTS];
   cps_tas_pkg::ingress_slot_t sched_ingress_slot[NUM_PORTS];
+  cps_tas_pkg::prot_slot_t prot_slot[NUM_PORTS];  // next protected slot of each egress
   logic [cps_tas_pkg::BUSY_W-1:0] stream_busy[NUM_EGRESS][NUM_VC];
   logic [NUM_EGRESS-1:0][NUM_VC-1:0] stream_accept;
   logic [NUM_EGRESS-1:0][NUM_VC-1:0][BEATS_W-1:0] stream_accept_beats;
@@ -284,7 +285,7 @@ module cps_top
         .stream_busy (stream_busy),
         .backlog_dw  (egress_backlog_dw[egr]),
         .link_end    (tx_tlp_end[egr]),
-        .prot_slot   (),
+        .prot_slot   (prot_slot[egr]),
         .cand        (cand),
         .crd         (credit[egr]),
         .route       (route),
