@@ -1,21 +1,19 @@
 Time-aware schedule
 -------------------
 
-This section specifies the schedule of the scheduler blocks, which have been
-built and tested on their own but are not yet connected in ``cps_top``. Until
-they are, the registers below read as zero and the schedule has no effect.
-
 Every downstream and upstream egress port has a slot table that divides time
 into slots. A slot names ingress ports and traffic classes and has a length
 in nanoseconds. A slot is *protected* when both its ingress bitmap and its TC
 bitmap are non-zero, and in a protected slot only the VC1 TLPs that it names
-may start on that egress. The rest of the time is shared as before: VC1 TLPs
-that no protected slot of the table names go first, then VC0 by weighted
-round robin. The local sink has no slot table.
+may start on that egress. The rest of the time is shared: VC1 TLPs that no
+protected slot of the table names go first, then VC0 by weighted round robin
+over the ingress ports. With the schedule disabled on an egress (ENABLE clear,
+the reset value) VC1 has strict priority over VC0 there and the round robin
+still uses the egress's weights. The local sink has no slot table.
 
-Time is ``ptp_time_ns``. A TLP starts when its first beat is at the TX pins,
-and the schedule is kept at the pins. The data link layer's own delay to the
-wire is outside it.
+Time is ``ptp_time_ns``, and the clock period is 1.875 ns. A TLP starts when
+its first beat is at the TX pins, and the schedule is kept at the pins. The
+data link layer's own delay to the wire is outside it.
 
 Slot table
 ~~~~~~~~~~
@@ -40,14 +38,19 @@ An active table with entry count ``n`` and start time ``S`` repeats from
 0 to k-1``. Before the first commit no table is active and there is no
 protected slot.
 
-We write a schedule as follows:
+We write a schedule for egress ``e`` over APB as follows (function 0, so the
+APB address is the offset):
 
-- Select the egress in SCHED_SELECT.
-- Write TABLE_INDEX, then one TABLE_DATA write per entry. Each TABLE_DATA
-  access, read or write, moves TABLE_INDEX to the next entry, wrapping at
-  ``SLOT_ENTRIES``.
-- Write TABLE_COUNT.
-- Commit with one write of COMMIT.
+#. Write ``e`` to SCHED_SELECT (0x158).
+#. Write the weights, LINK_RATE and GUARD_WINDOW if they differ from their
+   reset values, and set ENABLE (write 1 to 0x15C).
+#. Write the first entry's index, normally 0, to TABLE_INDEX (0x164).
+#. Write each entry to TABLE_DATA (0x168) with all four byte enables. Each
+   TABLE_DATA access, read or write, moves TABLE_INDEX to the next entry,
+   wrapping at ``SLOT_ENTRIES``.
+#. Write the entry count to TABLE_COUNT (0x16C).
+#. Write bits 31:0 of the start time to COMMIT (0x170).
+#. Read STATUS (0x160). PENDING is set, or REJECTED is set with the cause.
 
 A TABLE_DATA read returns the shadow entry at TABLE_INDEX. TABLE_DATA,
 TABLE_COUNT and COMMIT take a write only when all four byte enables are set.
@@ -57,10 +60,11 @@ Commit
 ~~~~~~
 
 The write time ``W`` of a commit is ``ptp_time_ns`` two cycles before the
-cycle in which the register port serves the write. The value written is bits
-31:0 of the start, and the start ``S`` is the first time at or after ``W``
-whose bits 31:0 match it. So the lead ``S - W`` is the written value less bits
-31:0 of ``W``, modulo 2^32.
+cycle in which the register port serves the write. For an APB write that no
+configuration request delays, that is ``ptp_time_ns`` in the cycle before the
+setup cycle. The value written is bits 31:0 of the start, and the start ``S``
+is the first time at or after ``W`` whose bits 31:0 match it. So the lead
+``S - W`` is the written value less bits 31:0 of ``W``, modulo 2^32.
 
 - A commit whose lead is less than MIN_LEAD is rejected. REJECTED is set
   with cause 0, and a pending commit stays pending.
@@ -108,11 +112,12 @@ commit is pending it walks the committed table from ``S`` as well. It keeps
 the first two protected slots that have not ended, with their absolute start
 and end and their bitmaps, and a horizon before which no other protected slot
 starts. A pending table's slots follow the old table's slots that begin
-before ``S``. The walk rests once it is 131 us ahead.
+before ``S``. The walk rests once it is 131,072 ns ahead.
 
-The same two slots and horizon go to power management, so that it can refuse
-or leave L1 ahead of a protected slot that uses a port as egress or as a named
-ingress.
+Power management takes from each egress the start of the first protected
+slot that has not ended, the ingress ports that the two slots in view name,
+and the horizon, so that it can refuse or leave L1 ahead of a protected slot
+that uses a port as egress or as a named ingress.
 
 MIN_SLOT keeps the walk ahead of time. A slot of 16 ns covers more than eight
 cycles, so the walk gains at least six cycles on every entry and refills its
@@ -123,12 +128,13 @@ Guard band
 
 The guard band decides in every cycle for every candidate of the egress
 whether it may be granted. It uses the guard time ``T``, which is
-``ptp_time_ns`` six cycles before the grant decision plus 24 ns. ``T`` is an
-upper bound of the time at which a TLP granted in that cycle would reach the
-pins if nothing were ahead of it, and at most 1.5 ns above it.
+``ptp_time_ns`` six cycles before the grant decision plus 24 ns. A grant
+reaches the TX pins at most six cycles after its decision when nothing is
+ahead of it, so ``T`` is an upper bound of that time and at most 1.5 ns above
+it.
 
-With the schedule enabled on the egress (ENABLE), a candidate may be granted
-only when all of the following hold.
+With ENABLE set on the egress, a candidate may be granted only when all of
+the following hold.
 
 - Slot. A protected slot covers ``T`` when it starts at or before ``T`` and
   ends after ``T - 2 ns``. While one or two slots cover ``T``, the candidate
@@ -139,13 +145,12 @@ only when all of the following hold.
   a candidate that this slot admits, ``X`` is the start of the slot after it.
   Where the look-ahead shows no such slot, ``X`` is the horizon. The
   candidate fits when
-  ``(beats + max(12, busy)) * B + 8 <= floor(min(X - T, 65535) * LINK_RATE / 256)``,
-  with ``beats`` the TLP's beats, ``B`` the bytes of a beat (32 or 16),
-  ``busy`` the cycles until the candidate's ingress read stream has sent what
-  it has accepted, and 8 bytes for the framing token and LCRC. 12 beats bound
-  what can be ahead of a grant at the egress: the crossbar grants only while
-  at most 6 beats are left to send, and 6 more are in the crossbar and egress
-  registers.
+  ``beats * B + 8 + max(busy * B, K) <= floor(min(X - T, 65535) * LINK_RATE / 256)``.
+  Here ``beats`` is the TLP's beats, ``B`` the bytes of a beat (32 or 16) and
+  8 bytes stand for the framing token and LCRC. ``busy`` is the beats that
+  the candidate's ingress read stream has accepted for any egress and not yet
+  read from its buffer. ``K`` is the egress backlog in bytes, described
+  below.
 - Tail. A candidate whose tail is not yet stored also needs
   ``X - T >= GUARD_WINDOW``, because it leaves at its ingress link's pace.
 - Other egresses. For a VC1 candidate from port ``i``, let ``P`` be the
@@ -154,18 +159,47 @@ only when all of the following hold.
   ``P - T >= GUARD_WINDOW + 2 * busy + 2 ns``, with ``busy`` that of the
   ingress's VC1 stream, so that it does not hold the stream into that slot.
 
-With ENABLE clear every candidate may be granted, and VC1 is served before
-VC0 as without a schedule. LINK_RATE must not exceed the bytes a beat carries
-per cycle (17.06 bytes/ns in the large build, 8.53 in the small one), which
-the link rates of both builds respect.
+The backlog ``K`` is what will be on the link ahead of the candidate. It
+counts, in the cycle of the decision:
+
+- the dwords accepted for the egress and not yet on the link, at 4 bytes
+  each, where a TLP that has not fully entered the egress unit counts with
+  the bound of its header and payload (4 header dwords, a digest dword and the
+  payload in whole credits);
+- 8 bytes of framing for every TLP accepted for the egress whose last beat
+  has not left the TX pins;
+- the TLP granted in the cycle before, at ``beats * B + 8``, until the
+  crossbar declines it or the egress counts it as accepted.
+
+A grant therefore counts from the cycle after it is made, so two grants on
+consecutive cycles see each other, and a declined one is dropped in the
+cycle of its answer.
+
+With ENABLE clear every candidate may be granted. LINK_RATE must not exceed
+the bytes a beat carries per cycle (17.06 bytes/ns in the large build, 8.53 in
+the small one), which the link rates of both builds respect.
+
+The schedule holds at the pins under these conditions:
+
+- The TX stream takes beats at LINK_RATE or faster, counting 8 bytes for each
+  TLP, whenever it has one to send.
+- The schedule and the other registers keep the rules for software below.
+- A TLP whose tail is not stored arrives at the egress at least as fast as
+  GUARD_WINDOW allows for.
+
+Then a TLP that a protected slot does not admit never has a beat at the TX
+pins from the slot's start to its end. A VC1 TLP that a protected slot of the
+active table names is granted only while a slot that admits it covers ``T``.
+With nothing ahead of it on the egress it starts at the pins no earlier than
+2 ns before that slot's start and no later than 2 ns after its end.
 
 Rules for software
 ~~~~~~~~~~~~~~~~~~
 
 - Protected slots on two egresses that overlap in time must not name the
   same ingress port and TC, because one VC1 read stream cannot serve both.
-  VC1 queues will be split by TC, so that a TLP of one TC never waits behind
-  another TC for its slot.
+- VC1 queues are not kept per TC. A VC1 TLP that waits for its slot holds
+  every later VC1 TLP of the same ingress, class and egress, whatever its TC.
 - A commit should leave at least MIN_LEAD. Its reset value covers the L1
   exit latency of 4 us, 2 us for L1 entry, the check and first walk of a full
   table (960 ns), the longest TLP at Gen4 x4 (69 ns) and the grant-to-pins
@@ -173,9 +207,16 @@ Rules for software
 - A cancel should come at least GUARD_WINDOW before the start. A later one
   can let a TLP granted for the new table run into a slot of the old one.
 - GUARD_WINDOW must cover a maximum TLP at the slowest ingress link in use.
-  Its reset value covers Gen4 x4 (69 ns) and the egress backlog (24 ns).
+  Its reset value covers Gen4 x4 (69 ns) and the grant-to-pins pipeline
+  (24 ns).
+- LINK_RATE must not exceed the egress link's real rate.
 - MIN_SLOT applies when a table is checked. Raising it does not recheck the
   active table.
+- A TABLE_DATA read must not be served in the cycle right after a
+  TABLE_DATA write to the same egress. The register port reads the shadow
+  entry ahead of the access and needs the cycle in between. APB transfers
+  alone are always far enough apart, so only an APB and a configuration
+  access from the link can meet this closely.
 
 Scheduler registers
 ~~~~~~~~~~~~~~~~~~~
@@ -184,8 +225,9 @@ In function 0's vendor-specific extended capability. SCHED_SELECT picks the
 egress port whose registers appear at 0x15C to 0x190. With a value of ``N`` or
 more those read as zero and ignore writes. Offsets 0x19C to 0x1FF are left
 for the safety controls. Every register here is reset by ``rst_n`` and by a
-hot reset. The table banks are not reset, but no table is active and both
-entry counts are zero after a reset.
+hot reset, and so are the table state and the schedule. The table banks are
+not reset, but no table is active and both entry counts are zero after a
+reset.
 
 ====== ============ ====== ======== =====================================================
 offset bits         type   reset    field
@@ -222,6 +264,8 @@ offset bits         type   reset    field
 0x198  N-1:0        RW     0        SCHED_INT_ENABLE
 ====== ============ ====== ======== =====================================================
 
-A weight of 0 counts as 1. The weights apply to the egress's VC0 round robin.
-Register writes follow the interface specification's order of accesses, and
-a status bit that the switch sets in the cycle of a clearing write stays set.
+The weights apply to the egress's VC0 round robin over ingress ports, which
+gives an ingress up to its weight grants in a row before it moves on. A
+weight of 0 counts as 1. Register writes follow the interface specification's
+order of accesses, and a status bit that the switch sets in the cycle of a
+clearing write stays set.

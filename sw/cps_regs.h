@@ -129,4 +129,42 @@
 #define CPS_SAFETY_UNCORR (1u << 1)
 #define CPS_SAFETY_CORR (1u << 2)
 
+/* SCHEDULER, function 0 only; 0x15C to 0x190 show the egress in CPS_SCHED_SELECT */
+#define CPS_SCHED_SELECT 0x158u
+#define CPS_SCHED_CTRL 0x15Cu
+#define CPS_SCHED_CTRL_ENABLE (1u << 0)
+#define CPS_SCHED_STATUS 0x160u
+#define CPS_SCHED_STATUS_PENDING (1u << 0)
+#define CPS_SCHED_STATUS_ACTIVE_BANK (1u << 1)
+#define CPS_SCHED_STATUS_ACTIVE (1u << 2)
+#define CPS_SCHED_STATUS_ENABLE (1u << 3)
+#define CPS_SCHED_STATUS_REJECTED (1u << 8)
+#define CPS_SCHED_STATUS_REFUSED (1u << 9)
+#define CPS_SCHED_STATUS_CANCEL_HIT (1u << 10)
+#define CPS_SCHED_STATUS_CANCEL_MISS (1u << 11)
+#define CPS_SCHED_STATUS_CAUSE_SHIFT 12u
+#define CPS_SCHED_STATUS_CAUSE_MASK 0x3u
+#define CPS_SCHED_CAUSE_LEAD 0u
+#define CPS_SCHED_CAUSE_COUNT 1u
+#define CPS_SCHED_CAUSE_SHORT 2u
+#define CPS_SCHED_CAUSE_LATE 3u
+#define CPS_TABLE_INDEX 0x164u
+#define CPS_TABLE_DATA 0x168u
+#define CPS_TABLE_ENTRY(ingress_map, tc_map, length_ns) \
+  (((unsigned)(ingress_map) & 0xFFu) | (((unsigned)(tc_map) & 0xFFu) << 8) | (((unsigned)(length_ns) & 0xFFFFu) << 16))
+#define CPS_TABLE_COUNT 0x16Cu
+#define CPS_TABLE_COUNT_ACTIVE_SHIFT 16u
+#define CPS_SCHED_COMMIT 0x170u
+#define CPS_SCHED_START_HIGH 0x174u
+#define CPS_SCHED_CANCEL 0x178u
+#define CPS_LINK_RATE 0x17Cu
+#define CPS_WRR_WEIGHT 0x180u
+#define CPS_WRR_WEIGHT_SHIFT(port) (4u * (unsigned)(port))
+#define CPS_WRR_WEIGHT_LOCAL 0x184u
+#define CPS_MIN_LEAD 0x188u
+#define CPS_MIN_SLOT 0x18Cu
+#define CPS_GUARD_WINDOW 0x190u
+#define CPS_SCHED_INT_STATUS 0x194u
+#define CPS_SCHED_INT_ENABLE 0x198u
+
 #endif
