@@ -164,10 +164,58 @@ ingresses and store VCs and registers it as the grant.
   credits are consumed in ``cps_tx`` at the accept, so they show in
   ``cps_credit_if`` from the next cycle on.
 - A candidate is not granted again while its own grant is in flight.
-- VC1 (link VC) candidates are served before VC0. VC0 is served by weighted
-  round robin over ingress ports; within one ingress, posted, completion and
-  non-posted take turns.
-- The slot table, guard band and schedule come later in the same unit.
+- Only candidates that the schedule's gate opens take part. Of those, VC1
+  (link VC) candidates are served before VC0. VC0 is served by weighted round
+  robin over ingress ports with the egress's weights from the registers;
+  within one ingress, posted, completion and non-posted take turns.
+
+Each egress port's ``cps_tas`` sits in a ``cps_tas_egress`` with its
+time-aware part, ``cps_tas_sched``. The local sink's arbiter has no schedule,
+so its gate is always open and its weights are equal.
+
+============================ ===================================================
+block                        function
+============================ ===================================================
+``cps_tas_table``            two banks behind the RAM wrapper, commit, lead
+                             check, table check, cancel and swap
+``cps_tas_walk``             walks one bank an entry a cycle and keeps its next
+                             two protected slots
+``cps_tas_lookahead``        merges the active table, cut at a pending start,
+                             with the committed one
+``cps_tas_guard``            the gate of every candidate, five register stages
+                             from ``now_ns`` to the gate
+``cps_tas_cross``            earliest slot naming each ingress over all egresses
+``cps_tas_common``           the ``ptp_time_ns`` register, the busy beats of every
+                             ingress read stream, and ``cps_tas_cross``
+``cps_tas_regs``             the registers, in ``cps_cfg_vendor``
+============================ ===================================================
+
+- The registers answer in the cycle of the access, as every other register
+  does. A bank answers a cycle later, so the table keeps its shadow bank's
+  output on the entry at TABLE_INDEX and reads it again after every access
+  that moves the index, a write, a swap and every other use of the bank. The
+  walks and the table check come first on a bank port.
+- The gate of a candidate comes from registered allowances and this cycle's
+  backlog and stream busy time, so the gate is the last step before the
+  arbiter. The allowance is the time to the limiting slot multiplied by the
+  programmed link rate. Nothing divides.
+- The backlog is ``egress_backlog_dw`` from ``cps_tx`` at 4 bytes a dword,
+  8 bytes for every TLP accepted for the egress whose eop has not left the
+  pins, and the grant in flight at its beats. ``cps_tx`` counts an accepted
+  TLP from the cycle after the accept (``ACCEPT_TO_BACKLOG``), which is the
+  cycle in which the grant in flight stops counting. The TLP count restarts
+  whenever the backlog is empty, so a TLP that ``cps_tx`` drops does not hold
+  it up.
+- The busy beats of a read stream mirror the crossbar's queue of two accepted
+  TLPs from the accepts and the beats read from the buffer. A TLP leaves at
+  its eop, so one that ends early with abort leaves no residue.
+- ``prot_slot[port]`` in ``cps_top`` gives power management one conservative
+  slot per egress port: it starts with the first protected slot that has not
+  ended, names the ingress ports of both slots in the look-ahead, and ends at
+  the horizon, after which any port may be named. With no slot in view it
+  starts at the horizon and names every port. It is valid while the schedule
+  is enabled and a table is active or pending, and is one register later
+  than the look-ahead.
 
 Crossbar: cps_xbar
 ------------------
