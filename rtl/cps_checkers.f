@@ -12,6 +12,8 @@ rtl/tas/cps_tas_checker.sv
 rtl/tas/cps_tas_bind.sv
 rtl/tas/cps_tas_sched_checker.sv
 rtl/tas/cps_tas_sched_bind.sv
+rtl/tas/cps_tas_common_checker.sv
+rtl/tas/cps_tas_common_bind.sv
 rtl/cfg/cps_cfg_checker.sv
 rtl/cfg/cps_cfg_bind.sv
 rtl/ord/cps_ord_checker.sv

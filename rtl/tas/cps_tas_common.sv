@@ -38,32 +38,33 @@ module cps_tas_common
   // STREAM OCCUPANCY
   // Beats each stream has accepted and not yet taken from its buffer. A TLP leaves the count at
   // its last beat, which also covers one that ends early with abort.
+  logic [NUM_EGRESS-1:0][NUM_VC-1:0][QUEUE_W-1:0] queued_flat;
+  logic [NUM_EGRESS-1:0][NUM_VC-1:0][BEATS_W-1:0] front_flat;
+
   for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_ingress
     for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
-      logic [QUEUE_W-1:0] queued_q;
-      logic [BEATS_W-1:0] front_q;
       logic [BEATS_W-1:0] second_q;
       logic               pop;
       logic [QUEUE_W-1:0] kept;
 
-      assign pop  = take[ingress][vc] && take_eop[ingress][vc] && queued_q != '0;
-      assign kept = queued_q - QUEUE_W'(pop);
+      assign pop  = take[ingress][vc] && take_eop[ingress][vc] && queued_flat[ingress][vc] != '0;
+      assign kept = queued_flat[ingress][vc] - QUEUE_W'(pop);
 
       always_ff @(posedge clk) begin
         if (!src_rst_n[ingress]) begin
-          queued_q <= '0;
-          front_q  <= '0;
-          second_q <= '0;
+          queued_flat[ingress][vc] <= '0;
+          front_flat[ingress][vc]  <= '0;
+          second_q                 <= '0;
         end else begin
-          queued_q <= kept + QUEUE_W'(accept[ingress][vc]);
+          queued_flat[ingress][vc] <= kept + QUEUE_W'(accept[ingress][vc]);
           if (pop) begin
-            front_q <= second_q;
-          end else if (take[ingress][vc] && front_q != '0) begin
-            front_q <= front_q - BEATS_W'(1);
+            front_flat[ingress][vc] <= second_q;
+          end else if (take[ingress][vc] && front_flat[ingress][vc] != '0) begin
+            front_flat[ingress][vc] <= front_flat[ingress][vc] - BEATS_W'(1);
           end
           if (accept[ingress][vc]) begin
             if (kept == '0) begin
-              front_q <= accept_beats[ingress][vc];
+              front_flat[ingress][vc] <= accept_beats[ingress][vc];
             end else begin
               second_q <= accept_beats[ingress][vc];
             end
@@ -71,7 +72,8 @@ module cps_tas_common
         end
       end
 
-      assign stream_busy[ingress][vc] = BUSY_W'(front_q) + ((queued_q == QUEUE_W'(QUEUE_DEPTH)) ? BUSY_W'(second_q) : '0);
+      assign stream_busy[ingress][vc] = BUSY_W'(front_flat[ingress][vc])
+          + ((queued_flat[ingress][vc] == QUEUE_W'(QUEUE_DEPTH)) ? BUSY_W'(second_q) : '0);
     end
   end
 

@@ -24,7 +24,10 @@ module cps_tas_sched_checker
     input logic [1:0] walk_read,
     input logic [1:0] scan_read,
     input logic [1:0] sw_access,
+    input logic [1:0] prefetch,
     input logic [1:0] ram_write,
+    input logic       sw_read,
+    input logic       sw_fresh,
 
     // WALKS
     input logic [           1:0] walk_running,
@@ -77,7 +80,7 @@ module cps_tas_sched_checker
   for (genvar bank = 0; bank < 2; bank++) begin : g_bank
     a_one_user :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0(
-        {walk_read[bank], scan_read[bank], sw_access[bank]}
+        {walk_read[bank], scan_read[bank], sw_access[bank], prefetch[bank]}
     ));
 
     a_write_shadow_only :
@@ -94,6 +97,10 @@ module cps_tas_sched_checker
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_read[bank] |->
         COUNT_W'(walk_index[bank]) < bank_count[bank]);
   end
+
+  // A shadow read takes the bank's output as it stands, read ahead at TABLE_INDEX
+  a_read_fresh :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) sw_read |-> sw_fresh);
 
   a_scan_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) scanning |-> scan_issued <= bank_count[!active_bank]);
