@@ -94,6 +94,7 @@ module cps_tas_guard
   endfunction
 
   distance_t                s2_start_q   [2];
+  distance_t                s2_end_q     [2];
   distance_t                s2_horizon_q;
   logic      [         1:0] s2_valid_q;
   logic      [         1:0] s2_over_q;
@@ -115,6 +116,7 @@ module cps_tas_guard
   always_ff @(posedge clk) begin
     for (int index = 0; index < 2; index++) begin
       s2_start_q[index]   <= distance_of(slot[index].start_ns, base_q, base_high_inc_q);
+      s2_end_q[index]     <= distance_of(slot[index].end_ns, base_q, base_high_inc_q);
       s2_ingress_q[index] <= slot[index].ingress;
       s2_tc_q[index]      <= slot[index].tc;
     end
@@ -124,17 +126,18 @@ module cps_tas_guard
   // STAGE 3: CURRENT AND NEXT SLOT, LIMITS
   // The limit of a candidate is the start of the next slot, or for one that the next slot admits,
   // the start of the slot after it. A slot not in the look-ahead starts at the horizon or later.
-  logic [    REM_W-1:0] start_rem    [2];
-  logic [    REM_W-1:0] horizon_rem;
-  logic [          1:0] ahead_slot;
-  logic [          1:0] current_slot;
-  logic                 next_valid;
+  logic [REM_W-1:0] start_rem[2];
+  logic [REM_W-1:0] horizon_rem;
+  logic [1:0] ahead_slot;
+  logic [1:0] current_slot;
+  logic next_valid;
   logic [NUM_PORTS-1:0] next_ingress;
-  logic [ BITMAP_W-1:0] next_tc;
-  logic                 cur_valid;
+  logic [BITMAP_W-1:0] next_tc;
+  logic cur_valid;
+  logic [REM_W-1:0] cur_end_rem;  // to the end of the last slot that covers the guard time
   logic [NUM_PORTS-1:0] cur_ingress;
-  logic [ BITMAP_W-1:0] cur_tc;
-  logic [    REM_W-1:0] limit        [2];  // 0: next slot, 1: after the next slot
+  logic [BITMAP_W-1:0] cur_tc;
+  logic [REM_W-1:0] limit[2];  // 0: next slot, 1: after the next slot
 
   always_comb begin
     for (int index = 0; index < 2; index++) begin
@@ -150,6 +153,7 @@ module cps_tas_guard
     // Near the end of one slot and the start of the next both count, and a candidate must be
     // admitted by both
     cur_valid = current_slot[0] || current_slot[1];
+    cur_end_rem = current_slot[1] ? remaining(s2_end_q[1]) : remaining(s2_end_q[0]);
     cur_ingress  = (current_slot[0] ? s2_ingress_q[0][NUM_PORTS-1:0] : '1)
                  & (current_slot[1] ? s2_ingress_q[1][NUM_PORTS-1:0] : '1);
     cur_tc = (current_slot[0] ? s2_tc_q[0] : '1) & (current_slot[1] ? s2_tc_q[1] : '1);
@@ -163,6 +167,7 @@ module cps_tas_guard
   logic [NUM_PORTS-1:0]               s3_next_ingress_q;
   logic [ BITMAP_W-1:0]               s3_next_tc_q;
   logic                               s3_cur_q;
+  logic [    REM_W-1:0]               s3_cur_end_q;
   logic [NUM_PORTS-1:0]               s3_cur_ingress_q;
   logic [ BITMAP_W-1:0]               s3_cur_tc_q;
   logic [          1:0]               ahead_valid_q;
@@ -187,6 +192,7 @@ module cps_tas_guard
     s3_next_ingress_q <= next_ingress;
     s3_next_tc_q      <= next_tc;
     s3_cur_ingress_q  <= cur_ingress;
+    s3_cur_end_q      <= cur_end_rem;
     s3_cur_tc_q       <= cur_tc;
     ahead_rem_q       <= {start_rem[1], start_rem[0]};
     ahead_ingress_q   <= {s2_ingress_q[1], s2_ingress_q[0]};
@@ -203,6 +209,7 @@ module cps_tas_guard
   logic [NUM_PORTS-1:0] s4_next_ingress_q;
   logic [ BITMAP_W-1:0] s4_next_tc_q;
   logic                 s4_cur_q;
+  logic [  BYTES_W-1:0] s4_cur_bytes_q;
   logic [NUM_PORTS-1:0] s4_cur_ingress_q;
   logic [ BITMAP_W-1:0] s4_cur_tc_q;
 
@@ -224,17 +231,19 @@ module cps_tas_guard
     s4_next_ingress_q <= s3_next_ingress_q;
     s4_next_tc_q      <= s3_next_tc_q;
     s4_cur_ingress_q  <= s3_cur_ingress_q;
+    s4_cur_bytes_q    <= BYTES_W'((PRODUCT_W'(s3_cur_end_q) * PRODUCT_W'(rate)) >> RATE_FRAC);
     s4_cur_tc_q       <= s3_cur_tc_q;
   end
 
   // STAGE 5: ALLOWANCE LESS THE LINK OVERHEAD, CLIPPED
-  logic [   NEED_W-1:0] s5_allow_q        [2];
+  logic [   NEED_W-1:0] s5_allow_q                                                           [2];
   logic [NUM_PORTS-1:0] s5_cross_ok_q;
   logic [          1:0] s5_window_ok_q;
   logic                 s5_next_q;
   logic [NUM_PORTS-1:0] s5_next_ingress_q;
   logic [ BITMAP_W-1:0] s5_next_tc_q;
   logic                 s5_cur_q;
+  logic [   NEED_W-1:0] s5_cur_left_q;  // bytes the link moves before the covering slot ends
   logic [NUM_PORTS-1:0] s5_cur_ingress_q;
   logic [ BITMAP_W-1:0] s5_cur_tc_q;
 
@@ -277,6 +286,7 @@ module cps_tas_guard
     s5_next_ingress_q <= s4_next_ingress_q;
     s5_next_tc_q      <= s4_next_tc_q;
     s5_cur_ingress_q  <= s4_cur_ingress_q;
+    s5_cur_left_q     <= (|s4_cur_bytes_q[BYTES_W-1:NEED_W]) ? '1 : s4_cur_bytes_q[NEED_W-1:0];
     s5_cur_tc_q       <= s4_cur_tc_q;
   end
 
@@ -316,7 +326,10 @@ module cps_tas_guard
           assign tc = cand_tc[ingress][vc][cls];
           assign link_vc1 = vc == 1 && vc1_en;
           assign named_pair = link_vc1 && named[ingress*NUM_TC+int'(tc)];
-          assign admit_cur = link_vc1 && s5_cur_ingress_q[ingress] && s5_cur_tc_q[tc];
+          // An admitted TLP that could not reach the link before the slot ends waits for its next
+          // slot, so VC1 departs inside its slots even behind a backlog
+          assign admit_cur = link_vc1 && s5_cur_ingress_q[ingress] && s5_cur_tc_q[tc]
+              && ahead_bytes[ingress][vc] < s5_cur_left_q;
           assign admit_next = link_vc1 && s5_next_q && s5_next_ingress_q[ingress] && s5_next_tc_q[tc];
           assign cross_ok = !link_vc1 || s5_cross_ok_q[ingress];
         end else begin : g_local

@@ -1,5 +1,9 @@
 rtl/common/cps_pkg.sv
 rtl/tas/cps_tas_pkg.sv
+rtl/if/cps_cand_if.sv
+rtl/if/cps_credit_if.sv
+rtl/if/cps_route_if.sv
+rtl/if/cps_grant_if.sv
 rtl/ram/fakeram7_256x256.sv
 rtl/ram/fakeram7_64x256.sv
 rtl/ram/fakeram7_256x32.sv
@@ -12,6 +16,14 @@ rtl/tas/cps_tas_guard.sv
 rtl/tas/cps_tas_cross.sv
 rtl/tas/cps_tas_regs.sv
 rtl/tas/cps_tas_sched.sv
+rtl/tas/cps_tas.sv
+rtl/tas/cps_tas_common.sv
+rtl/tas/cps_tas_egress.sv
 rtl/tas/cps_tas_sched_checker.sv
 rtl/tas/cps_tas_sched_bind.sv
+rtl/tas/cps_tas_checker.sv
+rtl/tas/cps_tas_bind.sv
+rtl/tas/cps_tas_common_checker.sv
+rtl/tas/cps_tas_common_bind.sv
+dv/unit/tas/tb_egress.sv
 dv/unit/tas/tb.sv

@@ -189,6 +189,9 @@ module tb;
     );
   end
 
+  // EGRESS SCHEDULER WITH ITS ARBITER, run alongside
+  tb_egress u_egress ();
+
   // HISTORY, indexed by cycle
   u64                                  hist_ptp         [HIST];
   u64                                  hist_real_ps     [HIST];
@@ -624,6 +627,7 @@ module tb;
     bit current[2] = '{1'b0, 1'b0};
     int next_index = 0;
     u64 allow[2];
+    u64 cur_left;
     bit window_ok[2];
     logic [NAMED_W-1:0] named = ref_e[egress].named_active;
     rslot_t list[$];
@@ -645,6 +649,8 @@ module tb;
     limit[0] = next_valid ? rem_of(seen[next_index].start_ns, base) : rem_of(horizon, base);
     limit[1] = (next_valid && next_index == 0 && seen[1].valid) ? rem_of(seen[1].start_ns, base) :
         rem_of(horizon, base);
+    cur_left = (rem_of(current[1] ? seen[1].end_ns : seen[0].end_ns, base) * u64'(hist_rate[at(2)][egress])) >> 8;
+    if (cur_left > 32767) cur_left = 32767;
     for (int index = 0; index < 2; index++) begin
       allow[index] = (limit[index] * u64'(hist_rate[at(2)][egress])) >> 8;
       window_ok[index] = limit[index] >= u64'(hist_window[at(2)][egress]);
@@ -681,6 +687,8 @@ module tb;
           which = admit_next ? 1 : 0;
           ahead_bytes = u64'(hist_busy[at(0)][ingress][vc]) * BEAT_BYTES;
           if (ahead_bytes < u64'(hist_backlog[at(0)][egress])) ahead_bytes = u64'(hist_backlog[at(0)][egress]);
+          // An admitted TLP must also reach the link before the covering slot ends
+          admit_cur = admit_cur && ahead_bytes < cur_left;
           cross_ok = 1'b1;
           need = beats * BEAT_BYTES + ahead_bytes + TLP_OVERHEAD_BYTES;
           fits = need <= allow[which] && (stored || window_ok[which]);
@@ -1150,6 +1158,8 @@ module tb;
       wait_idle(egress);
     end
     wait_cycles(2000);
+    wait (u_egress.done);
+    errors += u_egress.errors;
 
     $display("tb: %0d cycles, %0d reads, %0d swaps, %0d look-ahead checks, %0d gates (%0d open) checked", cycle,
              reads_checked, swaps_seen, lookahead_checks, gates_checked, gates_open);

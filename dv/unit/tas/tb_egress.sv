@@ -1,0 +1,481 @@
+// Egress scheduler with its arbiter against a modelled crossbar and egress link, checked at the link.
+module tb_egress;
+  import cps_pkg::*;
+  import cps_tas_pkg::*;
+
+  localparam int EGRESS = 1;
+  localparam int NAMED_INGRESS = 2;
+  localparam int NAMED_TC = 6;
+  localparam int PINS_AFTER_READ = 4;  // cycles from a stream's first read to the TX pins, at least
+  localparam int EGRESS_ROOM_BYTES = 2 * (MAX_TLP_BEATS * BEAT_BYTES + TLP_OVERHEAD_BYTES);
+  localparam longint unsigned PTP_START = 64'd5_000_000;
+
+  typedef longint unsigned u64;
+
+  typedef struct {
+    int     ingress;
+    int     vc;
+    int     tc;
+    int     beats;
+    longint accepted;    // cycle
+    longint first_read;  // cycle, -1 before
+    real    start_ns;
+    real    end_ns;
+    bit     placed;
+  } tlp_t;
+
+  // KNOBS
+  int seed;
+  int cycles;
+  int errors;
+  longint cycle;
+  bit done;
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 20) begin
+      $display("ERROR: tb_egress: cycle %0d: %s", cycle, what);
+    end
+  endfunction
+
+  // CLOCK, TIME AND RESET
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  u64   ptp;
+  u64   ptp_before;  // ptp of the cycle before
+
+  always #1 clk = ~clk;
+
+  function automatic real real_ns(longint at_cycle);
+    return real'(PTP_START) + real'(at_cycle) * real'(CYCLE_PS) / 1000.0;
+  endfunction
+
+  always @(posedge clk) begin
+    cycle      <= cycle + 1;
+    ptp        <= PTP_START + u64'((cycle + 1) * CYCLE_PS / 1000);
+    ptp_before <= ptp;
+  end
+
+  // DESIGN UNDER TEST
+  cps_cand_if cand[NUM_EGRESS] ();
+  cps_credit_if credit ();
+  cps_route_if route ();
+  cps_grant_if grant ();
+
+  logic          [      TIME_W-1:0]                          now_ns;
+  sched_cfg_t                                                cfg;
+  table_cmd_t                                                table_cmd;
+  sched_report_t                                             report;
+  ahead_t                                                    ahead        [ NUM_PORTS];
+  ahead_t                                                    dut_ahead;
+  ingress_slot_t                                             ingress_slot [ NUM_PORTS];
+  logic          [      BUSY_W-1:0]                          stream_busy  [NUM_EGRESS] [NUM_VC];
+  logic          [BACKLOG_DW_W-1:0]                          backlog_dw;
+  logic                                                      link_end;
+  prot_slot_t                                                prot_slot;
+  logic          [  NUM_EGRESS-1:0][NUM_VC-1:0]              accept;
+  logic          [  NUM_EGRESS-1:0][NUM_VC-1:0][BEATS_W-1:0] accept_beats;
+  logic          [  NUM_EGRESS-1:0][NUM_VC-1:0]              take;
+  logic          [  NUM_EGRESS-1:0][NUM_VC-1:0]              take_eop;
+
+  for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_ahead
+    if (egress == EGRESS) begin : g_dut
+      assign ahead[egress] = dut_ahead;
+    end else begin : g_idle
+      assign ahead[egress] = '0;
+    end
+  end
+
+  cps_tas_common u_common (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .src_rst_n   ({NUM_EGRESS{rst_n}}),
+      .ptp_time_ns (ptp),
+      .now_ns      (now_ns),
+      .accept      (accept),
+      .accept_beats(accept_beats),
+      .take        (take),
+      .take_eop    (take_eop),
+      .stream_busy (stream_busy),
+      .ahead       (ahead),
+      .ingress_slot(ingress_slot)
+  );
+
+  cps_tas_egress #(
+      .EGRESS(EGRESS)
+  ) u_dut (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now_ns      (now_ns),
+      .cfg         (cfg),
+      .table_cmd   (table_cmd),
+      .report      (report),
+      .ahead       (dut_ahead),
+      .ingress_slot(ingress_slot),
+      .stream_busy (stream_busy),
+      .backlog_dw  (backlog_dw),
+      .link_end    (link_end),
+      .prot_slot   (prot_slot),
+      .cand        (cand),
+      .crd         (credit),
+      .route       (route),
+      .gnt         (grant)
+  );
+
+  assign credit.hdr_avail  = '1;
+  assign credit.data_avail = '1;
+  assign route.tc_vc1      = 8'hC0;
+  assign route.tc_en       = '1;
+  assign route.vc1_en      = '1;
+  assign route.fwd_block   = '0;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_bridge
+    assign route.bridge[port] = '0;
+  end
+
+  // CANDIDATES, one TLP at the head of every queue or none
+  bit   head_valid[NUM_EGRESS][NUM_VC][NUM_CLS];
+  tlp_t head      [NUM_EGRESS][NUM_VC][NUM_CLS];
+
+  for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_cand
+    for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_egress
+      for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
+        for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
+          always_comb begin
+            cps_desc_t desc;
+            desc                                  = '0;
+            desc.egress                           = PORT_W'(egress);
+            desc.vc                               = 1'(vc);
+            desc.cls                              = cls_e'(cls);
+            desc.tc                               = 3'(head[ingress][vc][cls].tc);
+            desc.beats                            = BEATS_W'(head[ingress][vc][cls].beats);
+            desc.data_credits                     = DCRD_W'(head[ingress][vc][cls].beats);
+            cand[ingress].elig[egress][vc][cls]   = egress == EGRESS && head_valid[ingress][vc][cls];
+            cand[ingress].desc[egress][vc][cls]   = desc;
+            cand[ingress].stored[egress][vc][cls] = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  function automatic tlp_t new_tlp(int ingress, int vc);
+    tlp_t tlp;
+    tlp.ingress    = ingress;
+    tlp.vc         = vc;
+    tlp.beats      = 1 + $urandom_range(MAX_TLP_BEATS - 1);
+    tlp.first_read = -1;
+    tlp.placed     = 1'b0;
+    if (vc == 1) begin
+      tlp.tc = (ingress == NAMED_INGRESS && $urandom_range(9) != 0) ? NAMED_TC : 7;
+    end else begin
+      tlp.tc = $urandom_range(5);
+    end
+    return tlp;
+  endfunction
+
+  // CROSSBAR AND STREAMS
+  // A stream holds at most two accepted TLPs and reads one beat a cycle. A grant is declined at
+  // random or when its stream is full.
+  tlp_t stream_queue     [NUM_EGRESS]                                       [NUM_VC] [$];
+  int   stream_left      [NUM_EGRESS]                                       [NUM_VC];
+  tlp_t egress_queue     [         $];  // accepted for the egress, in order
+  tlp_t on_link          [         $];  // placed on the link, not yet ended
+  real  link_free_ns;
+  logic accept_roll;
+  logic may_grant_q;
+  logic stream_full      [NUM_EGRESS]                                       [NUM_VC];
+  logic stream_front_last[NUM_EGRESS]                                       [NUM_VC];
+  logic stream_busy_model[NUM_EGRESS]                                       [NUM_VC];
+
+  assign grant.gnt_acc   = accept_roll && !stream_full[grant.gnt_src][grant.gnt_vc];
+  assign grant.may_grant = may_grant_q;
+
+  always_comb begin
+    accept       = '0;
+    accept_beats = '0;
+    if (grant.gnt_valid && grant.gnt_acc) begin
+      accept[grant.gnt_src][grant.gnt_vc]       = 1'b1;
+      accept_beats[grant.gnt_src][grant.gnt_vc] = grant.gnt_beats;
+    end
+  end
+
+  always_comb begin
+    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        take[ingress][vc]     = stream_busy_model[ingress][vc];
+        take_eop[ingress][vc] = stream_front_last[ingress][vc];
+      end
+    end
+  end
+
+  // EGRESS LINK, draining at exactly the programmed rate
+  real    link_bytes_per_ns;
+  longint ends_pending;
+  u64     backlog_model;
+
+  function automatic real bytes_of(tlp_t tlp);
+    return real'(tlp.beats * BEAT_BYTES + TLP_OVERHEAD_BYTES);
+  endfunction
+
+  // SCHEDULE OF THE TABLE
+  bit schedule_known;
+  real schedule_start;
+  real slot_length;
+  real cycle_length;
+  int named_sent;
+  int vc0_sent;
+  int close_calls;
+  int declines;
+  longint active_cycle;
+
+  function automatic void check_placement(tlp_t tlp);
+    bit  admitted;
+    real first;
+    admitted = tlp.vc == 1 && tlp.ingress == NAMED_INGRESS && tlp.tc == NAMED_TC;
+    if (admitted) named_sent++;
+    if (tlp.vc == 0) vc0_sent++;
+    if (!schedule_known || tlp.end_ns <= schedule_start) return;
+    if (admitted) begin
+      real position;
+      // Before the swap the pair is not yet named, and its TLPs may run into the first slots
+      if (active_cycle < 0 || tlp.accepted < active_cycle + 8) return;
+      // A named TLP starts inside a slot, give or take the 2 ns of the time's granularity
+      position = tlp.start_ns - schedule_start - real'(longint'((tlp.start_ns - schedule_start + 2.0) / cycle_length))
+          * cycle_length;
+      if (position > slot_length + 2.0 && position < cycle_length - 2.0) begin
+        fail($sformatf("named TLP starts at %0.2f, %0.2f ns into its cycle, outside the slot", tlp.start_ns, position));
+      end
+      return;
+    end
+    // Every protected slot that the TLP's time on the link could touch
+    first = (tlp.start_ns - schedule_start) / cycle_length;
+    for (longint k = (first < 1.0) ? 0 : longint'(first) - 1; k <= longint'(first) + 1; k++) begin
+      real slot_start;
+      real slot_end;
+      slot_start = schedule_start + real'(k) * cycle_length;
+      slot_end   = slot_start + slot_length;
+      if (tlp.start_ns < slot_end && tlp.end_ns > slot_start) begin
+        fail($sformatf(
+             "ingress %0d vc %0d tc %0d on the link [%0.2f, %0.2f) overlaps protected slot [%0.2f, %0.2f)",
+             tlp.ingress,
+             tlp.vc,
+             tlp.tc,
+             tlp.start_ns,
+             tlp.end_ns,
+             slot_start,
+             slot_end
+             ));
+      end else if (tlp.end_ns <= slot_start && slot_start - tlp.end_ns < 64.0) begin
+        close_calls++;
+      end
+    end
+  endfunction
+
+  always @(posedge clk) begin
+    real now_real;
+    now_real = real_ns(cycle);
+    if (!rst_n) begin
+      link_free_ns = 0.0;
+      ends_pending = 0;
+      may_grant_q <= 1'b1;
+      accept_roll <= 1'b1;
+      link_end    <= 1'b0;
+      backlog_dw  <= '0;
+      for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
+        for (int vc = 0; vc < NUM_VC; vc++) begin
+          stream_full[ingress][vc]       <= 1'b0;
+          stream_busy_model[ingress][vc] <= 1'b0;
+          stream_front_last[ingress][vc] <= 1'b0;
+        end
+      end
+    end else begin
+      // Stream reads of this cycle
+      for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
+        for (int vc = 0; vc < NUM_VC; vc++) begin
+          if (take[ingress][vc]) begin
+            foreach (egress_queue[index]) begin
+              if (egress_queue[index].first_read < 0 && egress_queue[index].ingress == ingress
+                  && egress_queue[index].vc == vc && egress_queue[index].accepted
+                  == stream_queue[ingress][vc][0].accepted) begin
+                egress_queue[index].first_read = cycle;
+              end
+            end
+            stream_left[ingress][vc]--;
+            if (stream_left[ingress][vc] == 0) begin
+              void'(stream_queue[ingress][vc].pop_front());
+              if (stream_queue[ingress][vc].size() != 0) begin
+                stream_left[ingress][vc] = stream_queue[ingress][vc][0].beats;
+              end
+            end
+          end
+        end
+      end
+
+      // Grants answered this cycle
+      if (grant.gnt_valid) begin
+        int   src;
+        int   vc;
+        tlp_t tlp;
+        src = int'(grant.gnt_src);
+        vc  = int'(grant.gnt_vc);
+        tlp = head[src][vc][int'(grant.gnt_cls)];
+        if (!head_valid[src][vc][int'(grant.gnt_cls)] || tlp.beats != int'(grant.gnt_beats)) begin
+          fail("grant of a candidate that is not at the head");
+        end else if (grant.gnt_acc) begin
+          tlp.accepted = cycle;
+          stream_queue[src][vc].push_back(tlp);
+          if (stream_queue[src][vc].size() == 1) stream_left[src][vc] = tlp.beats;
+          egress_queue.push_back(tlp);
+          head_valid[src][vc][int'(grant.gnt_cls)] = 1'b0;
+        end else begin
+          declines++;
+        end
+      end
+
+      // Link placement in accept order, once the first beat has been read
+      while (egress_queue.size() != 0 && egress_queue[0].first_read >= 0) begin
+        tlp_t tlp;
+        tlp = egress_queue.pop_front();
+        tlp.start_ns = real_ns(tlp.first_read + PINS_AFTER_READ);
+        if (tlp.start_ns < link_free_ns) tlp.start_ns = link_free_ns;
+        tlp.end_ns   = tlp.start_ns + bytes_of(tlp) / link_bytes_per_ns;
+        link_free_ns = tlp.end_ns;
+        check_placement(tlp);
+        on_link.push_back(tlp);
+      end
+
+      // Link ends and the backlog for the next cycle, in dwords not yet on the link
+      while (on_link.size() != 0 && on_link[0].end_ns <= now_real) begin
+        void'(on_link.pop_front());
+        ends_pending++;
+      end
+      link_end <= ends_pending != 0;
+      if (ends_pending != 0) ends_pending--;
+      backlog_model = 0;
+      foreach (egress_queue[index]) begin
+        backlog_model += u64'(egress_queue[index].beats * BEAT_DW);
+      end
+      foreach (on_link[index]) begin
+        real left;
+        left = (on_link[index].end_ns - ((on_link[index].start_ns > now_real) ? on_link[index].start_ns : now_real))
+            * link_bytes_per_ns;
+        backlog_model += u64'($ceil(left / 4.0));
+      end
+      backlog_dw  <= BACKLOG_DW_W'(backlog_model);
+      may_grant_q <= backlog_model * 4 < u64'(EGRESS_ROOM_BYTES);
+
+      // New TLPs: the named pair and VC0 saturate, other VC1 comes now and then
+      for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
+        for (int vc = 0; vc < NUM_VC; vc++) begin
+          for (int cls = 0; cls < NUM_CLS; cls++) begin
+            if (!head_valid[ingress][vc][cls] && (vc == 0 || ingress == NAMED_INGRESS || $urandom_range(
+                    1999
+                ) == 0)) begin
+              head[ingress][vc][cls]       = new_tlp(ingress, vc);
+              head_valid[ingress][vc][cls] = 1'b1;
+            end
+          end
+        end
+      end
+      accept_roll <= $urandom_range(9) != 0;
+      if (active_cycle < 0 && report.status.active) active_cycle = cycle;
+      for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
+        for (int vc = 0; vc < NUM_VC; vc++) begin
+          stream_full[ingress][vc]       <= stream_queue[ingress][vc].size() >= 2;
+          stream_busy_model[ingress][vc] <= stream_queue[ingress][vc].size() != 0;
+          stream_front_last[ingress][vc] <= stream_queue[ingress][vc].size() != 0 && stream_left[ingress][vc] == 1;
+        end
+      end
+    end
+  end
+
+  // TABLE PROGRAMMING, straight on the table command port
+  task automatic command(table_op_e op, logic [31:0] data);
+    @(posedge clk);
+    table_cmd.valid <= 1'b1;
+    table_cmd.op    <= op;
+    table_cmd.data  <= data;
+    @(posedge clk);
+    table_cmd.valid <= 1'b0;
+  endtask
+
+  localparam int RATES[3] = '{int'(RATE_RESET), int'(RATE_RESET) / 2, int'(RATE_RESET) / 3};
+
+  initial begin
+    int lead;
+    int protected_ns;
+    int open_ns;
+    u64 write_ns;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("egress_cycles=%d", cycles)) cycles = 40000;
+    void'($urandom(seed));
+    errors = 0;
+    done   = 1'b0;
+    cycle  = 0;
+    ptp    = PTP_START;
+    table_cmd = '0;
+    schedule_known = 1'b0;
+    active_cycle   = -1;
+    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        stream_left[ingress][vc] = 0;
+        for (int cls = 0; cls < NUM_CLS; cls++) begin
+          head_valid[ingress][vc][cls] = 1'b0;
+        end
+      end
+    end
+
+    cfg          = '0;
+    cfg.enable   = 1'b1;
+    cfg.rate     = RATE_W'(RATES[$urandom_range(2)]);
+    cfg.min_lead = 32'd1000;
+    cfg.min_slot = MIN_SLOT_RESET;
+    cfg.window   = WINDOW_RESET;
+    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
+      cfg.weight[ingress] = WEIGHT_W'(1 + $urandom_range(3));
+    end
+    link_bytes_per_ns = real'(cfg.rate) / 256.0;
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (200) @(posedge clk);
+
+    // One protected slot and one open stretch, repeated
+    protected_ns = 100 + $urandom_range(300);
+    open_ns      = 200 + $urandom_range(600);
+    command(TOP_INDEX, 32'd0);
+    command(TOP_WRITE, {16'(protected_ns), 8'(1 << NAMED_TC), 8'(1 << NAMED_INGRESS)});
+    command(TOP_WRITE, {16'(open_ns), 16'h0000});
+    command(TOP_COUNT, 32'd2);
+    lead = 2000 + $urandom_range(2000);
+    // The table takes ptp_time_ns of two cycles before the command's cycle as the write time
+    @(posedge clk);
+    write_ns = ptp_before;
+    table_cmd.valid <= 1'b1;
+    table_cmd.op    <= TOP_COMMIT;
+    table_cmd.data  <= 32'(write_ns + u64'(lead));
+    @(posedge clk);
+    table_cmd.valid <= 1'b0;
+    schedule_start = real'(write_ns + u64'(lead));
+    slot_length    = real'(protected_ns);
+    cycle_length   = real'(protected_ns + open_ns);
+    schedule_known = 1'b1;
+    repeat (2) @(posedge clk);
+    if (!report.status.pending) fail("the commit is not pending");
+    if (report.status.start_ns != write_ns + u64'(lead)) begin
+      fail($sformatf("start %0d, expected %0d", report.status.start_ns, write_ns + u64'(lead)));
+    end
+
+    repeat (cycles) @(posedge clk);
+    if (!report.status.active) fail("the table never became active");
+    $display(
+        "tb_egress: rate %h, slot %0d ns every %0d ns, %0d named VC1 and %0d VC0 TLPs, %0d close to a slot, %0d declined",
+        cfg.rate, protected_ns, protected_ns + open_ns, named_sent, vc0_sent, close_calls, declines);
+    if (named_sent == 0 || vc0_sent == 0 || close_calls == 0 || declines == 0) begin
+      fail("the run did not exercise the guard band");
+    end
+    done = 1'b1;
+  end
+
+endmodule
