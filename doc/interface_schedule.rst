@@ -139,8 +139,12 @@ the following hold.
 - Slot. A protected slot covers ``T`` when it starts at or before ``T`` and
   ends after ``T - 2 ns``. While one or two slots cover ``T``, the candidate
   must be a VC1 TLP (on the egress link) whose ingress port and TC every
-  covering slot names. While none does, a VC1 TLP whose ingress and TC some
-  protected slot of the active table names is held for its slot.
+  covering slot names, and it must reach the link before the last covering
+  slot ends at ``E``:
+  ``max(busy * B, K) < floor(min(E - T, 65535) * LINK_RATE / 256)``, with
+  ``busy``, ``B`` and ``K`` as below. While no slot covers ``T``, a VC1 TLP
+  whose ingress and TC some protected slot of the active table names is held
+  for its slot.
 - Length. Let ``X`` be the start of the next protected slot after ``T``. For
   a candidate that this slot admits, ``X`` is the start of the slot after it.
   Where the look-ahead shows no such slot, ``X`` is the horizon. The
@@ -189,9 +193,9 @@ The schedule holds at the pins under these conditions:
 
 Then a TLP that a protected slot does not admit never has a beat at the TX
 pins from the slot's start to its end. A VC1 TLP that a protected slot of the
-active table names is granted only while a slot that admits it covers ``T``.
-With nothing ahead of it on the egress it starts at the pins no earlier than
-2 ns before that slot's start and no later than 2 ns after its end.
+active table names starts at the pins inside a slot that admits it: no
+earlier than 2 ns before the slot's start and before its end. One that could
+not start before the end waits for its next slot.
 
 Rules for software
 ~~~~~~~~~~~~~~~~~~

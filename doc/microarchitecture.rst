@@ -197,8 +197,12 @@ block                        function
   walks and the table check come first on a bank port.
 - The gate of a candidate comes from registered allowances and this cycle's
   backlog and stream busy time, so the gate is the last step before the
-  arbiter. The allowance is the time to the limiting slot multiplied by the
-  programmed link rate. Nothing divides.
+  arbiter. The allowances are the time to the limiting slot, and to the end
+  of the covering slot, multiplied by the programmed link rate. Nothing
+  divides.
+- A named VC1 TLP is admitted only while what is ahead of it on the egress
+  leaves the link before the covering slot ends. Without this, named TLPs
+  granted late in a slot pile up behind one another and leave after it.
 - The backlog is ``egress_backlog_dw`` from ``cps_tx`` at 4 bytes a dword,
   8 bytes for every TLP accepted for the egress whose eop has not left the
   pins, and the grant in flight at its beats. ``cps_tx`` counts an accepted
