@@ -219,7 +219,8 @@ block                        function
   the horizon, after which any port may be named. With no slot in view it
   starts at the horizon and names every port. It is valid while the schedule
   is enabled and a table is active or pending, and is one register later
-  than the look-ahead.
+  than the look-ahead. A slot leaves it up to 22 ns before its end, once the
+  guard time has passed the slot.
 
 Crossbar: cps_xbar
 ------------------

@@ -219,15 +219,16 @@ module tb_egress;
   endfunction
 
   // SCHEDULE OF THE TABLE
-  bit schedule_known;
-  real schedule_start;
-  real slot_length;
-  real cycle_length;
-  int named_sent;
-  int vc0_sent;
-  int close_calls;
-  int declines;
+  bit     schedule_known;
+  real    schedule_start;
+  real    slot_length;
+  real    cycle_length;
+  int     named_sent;
+  int     vc0_sent;
+  int     close_calls;
+  int     declines;
   longint active_cycle;
+  int     prot_checks;
 
   function automatic void check_placement(tlp_t tlp);
     bit  admitted;
@@ -270,6 +271,24 @@ module tb_egress;
         close_calls++;
       end
     end
+  endfunction
+
+  // The look-ahead for power management never starts later than the next true slot
+  function automatic void check_prot_slot(real now_real);
+    real next_start;
+    longint k;
+    k = longint'((now_real - schedule_start) / cycle_length - 0.5);
+    next_start = schedule_start + real'(k) * cycle_length;
+    // Slots leave the look-ahead up to 22 ns before they end, when the guard time has passed them
+    while (next_start + slot_length <= now_real + 24.0) next_start += cycle_length;
+    if (!prot_slot.valid) begin
+      fail("prot_slot is not valid while a table is in force");
+    end else if (real'(prot_slot.start_ns) > next_start) begin
+      fail($sformatf("prot_slot starts at %0d, after the slot at %0.0f", prot_slot.start_ns, next_start));
+    end else if (real'(prot_slot.end_ns) > next_start && !prot_slot.ingress[NAMED_INGRESS]) begin
+      fail("prot_slot does not name the ingress of a slot that starts before its end");
+    end
+    prot_checks++;
   endfunction
 
   always @(posedge clk) begin
@@ -380,6 +399,7 @@ module tb_egress;
       end
       accept_roll <= $urandom_range(9) != 0;
       if (active_cycle < 0 && report.status.active) active_cycle = cycle;
+      if (active_cycle >= 0 && cycle > active_cycle + 4) check_prot_slot(now_real);
       for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
         for (int vc = 0; vc < NUM_VC; vc++) begin
           stream_full[ingress][vc]       <= stream_queue[ingress][vc].size() >= 2;
@@ -472,7 +492,7 @@ module tb_egress;
     $display(
         "tb_egress: rate %h, slot %0d ns every %0d ns, %0d named VC1 and %0d VC0 TLPs, %0d close to a slot, %0d declined",
         cfg.rate, protected_ns, protected_ns + open_ns, named_sent, vc0_sent, close_calls, declines);
-    if (named_sent == 0 || vc0_sent == 0 || close_calls == 0 || declines == 0) begin
+    if (named_sent == 0 || vc0_sent == 0 || close_calls == 0 || declines == 0 || prot_checks == 0) begin
       fail("the run did not exercise the guard band");
     end
     done = 1'b1;
