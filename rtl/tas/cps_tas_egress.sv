@@ -20,6 +20,7 @@ module cps_tas_egress
     output ahead_t                     ahead,
     input  ingress_slot_t              ingress_slot[ NUM_PORTS],
     input  logic          [BUSY_W-1:0] stream_busy [NUM_EGRESS][NUM_VC],
+    input  logic                       stream_late [NUM_EGRESS][NUM_VC],
 
     // EGRESS LINK
     input logic [BACKLOG_DW_W-1:0] backlog_dw,  // dwords accepted and not yet on the link
@@ -124,6 +125,74 @@ module cps_tas_egress
       + (gnt.gnt_valid ? (BACKLOG_BYTES_W + 2)'(grant_bytes) + (BACKLOG_BYTES_W + 2)'(TLP_OVERHEAD_BYTES) : '0);
   assign backlog_bytes = (|backlog_sum[BACKLOG_BYTES_W+1:BACKLOG_BYTES_W]) ? '1 : backlog_sum[BACKLOG_BYTES_W-1:0];
 
+  // LINK-FREE BOUND
+  // A TLP ahead may start late, because its stream was busy or its tail was not stored. Each grant
+  // therefore also adds the bound of its own end, taken from what the guard saw ahead of it, to a
+  // bound of when the egress link is free. The bound is kept in bytes of link time from the guard
+  // time and shrinks by what the link moves in a cycle. A grant counts from the cycle after it is
+  // made and only enters the committed bound once it is accepted.
+  localparam int FREE_W = NEED_W + AHEAD_FRAC + 1;
+
+  logic [FREE_W-1:0] drain;  // link bytes a cycle, with fraction bits
+  logic [NEED_W-1:0] ahead_bytes[NUM_EGRESS][NUM_VC];
+  logic [NEED_W-1:0] ahead_q[NUM_EGRESS][NUM_VC];  // as the guard saw it when deciding
+  logic [NEED_W-1:0] window_bytes;
+  logic grant_stored;
+  logic [FREE_W-1:0] grant_end;
+  logic [FREE_W-1:0] grant_end_now;
+  logic [FREE_W-1:0] free_q;  // committed bound, accepted TLPs only
+  logic [FREE_W-1:0] free_now;
+  logic [FREE_W-1:0] free_next;
+  logic [FREE_W-1:0] backlog_scaled;
+  logic [FREE_W-1:0] ahead_scaled;
+  logic [FREE_W:0] ahead_rounded;  // up to whole bytes
+  logic unused_fraction;
+  logic [BACKLOG_BYTES_W-1:0] egress_ahead;
+
+  // 1.875 ns a cycle is 15/8 of the rate, rounded down so that the bound drains no faster than the link
+  assign drain = FREE_W'((RATE_W + 4)'(cfg.rate) * (RATE_W + 4)'(15) >> 3);
+
+  always_ff @(posedge clk) begin
+    ahead_q <= ahead_bytes;
+  end
+
+  function automatic logic [FREE_W-1:0] less_drain(input logic [FREE_W-1:0] bound, input logic [FREE_W-1:0] step);
+    return (bound > step) ? bound - step : '0;
+  endfunction
+
+  assign grant_stored = cand_stored[gnt.gnt_src][gnt.gnt_vc][gnt.gnt_cls];
+
+  // End of the grant in flight: after what was ahead of it, or within the window when its tail was
+  // not stored, one cycle later than when it was decided
+  always_comb begin
+    logic [FREE_W-1:0] after_ahead;
+    logic [FREE_W-1:0] in_window;
+    after_ahead = FREE_W'({ahead_q[gnt.gnt_src][gnt.gnt_vc], AHEAD_FRAC'(0)})
+        + FREE_W'({grant_bytes + BACKLOG_BYTES_W'(TLP_OVERHEAD_BYTES), AHEAD_FRAC'(0)});
+    in_window = grant_stored ? '0 : FREE_W'({window_bytes, AHEAD_FRAC'(0)});
+    grant_end = (after_ahead > in_window) ? after_ahead : in_window;
+  end
+
+  assign grant_end_now = less_drain(grant_end, drain);
+  assign free_now = (gnt.gnt_valid && grant_end_now > free_q) ? grant_end_now : free_q;
+  assign free_next = less_drain((accepted && grant_end_now > free_q) ? grant_end_now : free_q, drain);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      free_q <= '0;
+    end else begin
+      free_q <= free_next;
+    end
+  end
+
+  // The guard takes the later of this bound and the backlog that cps_tx reports
+  assign backlog_scaled = FREE_W'({backlog_bytes, AHEAD_FRAC'(0)});
+  assign ahead_scaled = (free_now > backlog_scaled) ? free_now : backlog_scaled;
+  assign ahead_rounded = (FREE_W + 1)'(ahead_scaled) + (FREE_W + 1)'({AHEAD_FRAC{1'b1}});
+  assign unused_fraction = ^ahead_rounded[AHEAD_FRAC-1:0];
+  assign egress_ahead = (|ahead_rounded[FREE_W:BACKLOG_BYTES_W+AHEAD_FRAC]) ? '1
+                                                                           : ahead_rounded[BACKLOG_BYTES_W+AHEAD_FRAC-1:AHEAD_FRAC];
+
   // TIME-AWARE PART
   prot_slot_t              slot       [2];
   logic       [TIME_W-1:0] horizon_ns;
@@ -132,29 +201,32 @@ module cps_tas_egress
       .EGRESS       (EGRESS),
       .GRANT_TO_PINS(GRANT_TO_PINS)
   ) u_sched (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now_ns       (now_ns),
-      .enable       (cfg.enable),
-      .rate         (cfg.rate),
-      .min_lead     (cfg.min_lead),
-      .min_slot     (cfg.min_slot),
-      .window       (cfg.window),
-      .vc1_en       (route.vc1_en[EGRESS]),
-      .table_cmd    (table_cmd),
-      .table_status (report.status),
-      .table_events (report.events),
-      .table_rdata  (report.rdata),
-      .ahead        (ahead),
-      .ingress_slot (ingress_slot),
-      .backlog_bytes(backlog_bytes),
-      .cand_tc      (cand_tc),
-      .cand_beats   (cand_beats),
-      .cand_stored  (cand_stored),
-      .stream_busy  (stream_busy),
-      .gate         (gate),
-      .slot         (slot),
-      .horizon_ns   (horizon_ns)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now_ns      (now_ns),
+      .enable      (cfg.enable),
+      .rate        (cfg.rate),
+      .min_lead    (cfg.min_lead),
+      .min_slot    (cfg.min_slot),
+      .window      (cfg.window),
+      .vc1_en      (route.vc1_en[EGRESS]),
+      .table_cmd   (table_cmd),
+      .table_status(report.status),
+      .table_events(report.events),
+      .table_rdata (report.rdata),
+      .ahead       (ahead),
+      .ingress_slot(ingress_slot),
+      .egress_ahead(egress_ahead),
+      .stream_late (stream_late),
+      .ahead_bytes (ahead_bytes),
+      .window_bytes(window_bytes),
+      .cand_tc     (cand_tc),
+      .cand_beats  (cand_beats),
+      .cand_stored (cand_stored),
+      .stream_busy (stream_busy),
+      .gate        (gate),
+      .slot        (slot),
+      .horizon_ns  (horizon_ns)
   );
 
   // LOOK-AHEAD FOR POWER MANAGEMENT

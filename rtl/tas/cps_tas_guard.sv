@@ -28,8 +28,11 @@ module cps_tas_guard
     output ahead_t        ahead,
     input  ingress_slot_t ingress_slot[NUM_PORTS],
 
-    // BYTES AHEAD ON THE EGRESS LINK, this cycle
-    input logic [BACKLOG_BYTES_W-1:0] backlog_bytes,
+    // WHAT IS AHEAD, in bytes of link time from the guard time, this cycle
+    input  logic [BACKLOG_BYTES_W-1:0] egress_ahead,                      // until the egress link is free
+    input  logic                       stream_late [NUM_EGRESS][NUM_VC],  // a TLP not stored at its grant
+    output logic [         NEED_W-1:0] ahead_bytes [NUM_EGRESS][NUM_VC],
+    output logic [         NEED_W-1:0] window_bytes,                      // GUARD_WINDOW at the link rate
 
     // CANDIDATES
     input  logic [        2:0] cand_tc    [NUM_EGRESS][NUM_VC][NUM_CLS],
@@ -42,7 +45,6 @@ module cps_tas_guard
   localparam int HALF_W = TIME_W / 2;
   localparam int PRODUCT_W = REM_W + RATE_W;
   localparam int BYTES_W = PRODUCT_W - RATE_FRAC;
-  localparam int NEED_W = BACKLOG_BYTES_W + 1;  // bytes of a candidate with what is ahead of it
   localparam int BUSY_BYTES_W = BUSY_W + $clog2(BEAT_BYTES);
 
   // STAGE 1: GUARD TIME
@@ -225,7 +227,7 @@ module cps_tas_guard
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < 2; index++) begin
-      s4_bytes_q[index]     <= BYTES_W'((PRODUCT_W'(s3_limit_q[index]) * PRODUCT_W'(rate)) >> RATE_FRAC);
+      s4_bytes_q[index] <= BYTES_W'((PRODUCT_W'(s3_limit_q[index]) * PRODUCT_W'(rate)) >> RATE_FRAC);
       s4_window_ok_q[index] <= s3_limit_q[index] >= window;
     end
     s4_next_ingress_q <= s3_next_ingress_q;
@@ -236,16 +238,16 @@ module cps_tas_guard
   end
 
   // STAGE 5: ALLOWANCE LESS THE LINK OVERHEAD, CLIPPED
-  logic [   NEED_W-1:0] s5_allow_q                                                           [2];
+  logic [NEED_W-1:0] s5_allow_q[2];
   logic [NUM_PORTS-1:0] s5_cross_ok_q;
-  logic [          1:0] s5_window_ok_q;
-  logic                 s5_next_q;
+  logic [1:0] s5_window_ok_q;
+  logic s5_next_q;
   logic [NUM_PORTS-1:0] s5_next_ingress_q;
-  logic [ BITMAP_W-1:0] s5_next_tc_q;
-  logic                 s5_cur_q;
-  logic [   NEED_W-1:0] s5_cur_left_q;  // bytes the link moves before the covering slot ends
+  logic [BITMAP_W-1:0] s5_next_tc_q;
+  logic s5_cur_q;
+  logic [NEED_W-1:0] s5_cur_left_q;  // bytes the link moves before the covering slot ends
   logic [NUM_PORTS-1:0] s5_cur_ingress_q;
-  logic [ BITMAP_W-1:0] s5_cur_tc_q;
+  logic [BITMAP_W-1:0] s5_cur_tc_q;
 
   function automatic logic [NEED_W-1:0] allowance_of(input logic [BYTES_W-1:0] bytes);
     logic [BYTES_W-1:0] payload;
@@ -290,18 +292,35 @@ module cps_tas_guard
     s5_cur_tc_q       <= s4_cur_tc_q;
   end
 
-  // BYTES AHEAD OF EACH INGRESS STREAM'S NEXT TLP
-  // A TLP starts after the egress backlog and after its stream has sent what it accepted. A busy
-  // cycle counts as a whole beat, which is never less than the link moves in a cycle.
-  logic [NEED_W-1:0] ahead_bytes[NUM_EGRESS][NUM_VC];
+  // GUARD WINDOW AT THE LINK RATE
+  logic [BYTES_W-1:0] window_product;  // bytes
+  logic [ NEED_W-1:0] window_bytes_q;
 
+  assign window_product = BYTES_W'((PRODUCT_W'(window) * PRODUCT_W'(rate)) >> RATE_FRAC);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_bytes_q <= '0;
+    end else begin
+      window_bytes_q <= (|window_product[BYTES_W-1:NEED_W]) ? '1 : window_product[NEED_W-1:0];
+    end
+  end
+
+  assign window_bytes = window_bytes_q;
+
+  // BYTES AHEAD OF EACH INGRESS STREAM'S NEXT TLP
+  // A TLP starts once the egress link is free and its stream has sent what it accepted. A busy
+  // cycle counts as a whole beat, which is never less than the link moves in a cycle. A stream
+  // that holds a TLP not stored at its grant may need the whole window for it.
   always_comb begin
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
         logic [BUSY_BYTES_W-1:0] busy_bytes;
+        logic [      NEED_W-1:0] stream_bytes;
         busy_bytes = BUSY_BYTES_W'(stream_busy[ingress][vc]) * BUSY_BYTES_W'(BEAT_BYTES);
-        ahead_bytes[ingress][vc] = (NEED_W'(busy_bytes) > NEED_W'(backlog_bytes)) ? NEED_W'(busy_bytes)
-                                                                                 : NEED_W'(backlog_bytes);
+        stream_bytes = (stream_late[ingress][vc] && window_bytes_q > NEED_W'(busy_bytes)) ? window_bytes_q
+                                                                                          : NEED_W'(busy_bytes);
+        ahead_bytes[ingress][vc] = (stream_bytes > NEED_W'(egress_ahead)) ? stream_bytes : NEED_W'(egress_ahead);
       end
     end
   end

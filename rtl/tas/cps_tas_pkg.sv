@@ -27,6 +27,8 @@ package cps_tas_pkg;
   // EGRESS BACKLOG
   localparam int BACKLOG_BYTES_W = 14;
   localparam int PENDING_TLPS_W = 8;
+  localparam int NEED_W = BACKLOG_BYTES_W + 1;  // bytes of a candidate with what is ahead of it
+  localparam int AHEAD_FRAC = 8;  // fraction bits of the egress's link-free bound
 
   // REGISTER PORT
   localparam int REG_ADDR_W = 10;  // dword offset in function 0's space

@@ -30,12 +30,15 @@ module cps_tas_sched
     input  ingress_slot_t ingress_slot[NUM_PORTS],
 
     // EGRESS LINK AND CANDIDATES
-    input  logic [BACKLOG_BYTES_W-1:0] backlog_bytes,
-    input  logic [                2:0] cand_tc      [NUM_EGRESS][NUM_VC][NUM_CLS],
-    input  logic [        BEATS_W-1:0] cand_beats   [NUM_EGRESS][NUM_VC][NUM_CLS],
-    input  logic                       cand_stored  [NUM_EGRESS][NUM_VC][NUM_CLS],
-    input  logic [         BUSY_W-1:0] stream_busy  [NUM_EGRESS][NUM_VC],
-    output logic                       gate         [NUM_EGRESS][NUM_VC][NUM_CLS],
+    input  logic [BACKLOG_BYTES_W-1:0] egress_ahead,
+    input  logic                       stream_late [NUM_EGRESS][NUM_VC],
+    output logic [         NEED_W-1:0] ahead_bytes [NUM_EGRESS][NUM_VC],
+    output logic [         NEED_W-1:0] window_bytes,
+    input  logic [                2:0] cand_tc     [NUM_EGRESS][NUM_VC][NUM_CLS],
+    input  logic [        BEATS_W-1:0] cand_beats  [NUM_EGRESS][NUM_VC][NUM_CLS],
+    input  logic                       cand_stored [NUM_EGRESS][NUM_VC][NUM_CLS],
+    input  logic [         BUSY_W-1:0] stream_busy [NUM_EGRESS][NUM_VC],
+    output logic                       gate        [NUM_EGRESS][NUM_VC][NUM_CLS],
 
     // LOOK-AHEAD FOR POWER MANAGEMENT
     output prot_slot_t              slot      [2],
@@ -108,24 +111,27 @@ module cps_tas_sched
       .EGRESS       (EGRESS),
       .GRANT_TO_PINS(GRANT_TO_PINS)
   ) u_guard (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .now_ns       (now_ns),
-      .enable       (enable),
-      .rate         (rate),
-      .window       (window),
-      .vc1_en       (vc1_en),
-      .slot         (slot),
-      .horizon_ns   (horizon_ns),
-      .named        (named),
-      .ahead        (ahead),
-      .ingress_slot (ingress_slot),
-      .backlog_bytes(backlog_bytes),
-      .cand_tc      (cand_tc),
-      .cand_beats   (cand_beats),
-      .cand_stored  (cand_stored),
-      .stream_busy  (stream_busy),
-      .gate         (gate)
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .now_ns      (now_ns),
+      .enable      (enable),
+      .rate        (rate),
+      .window      (window),
+      .vc1_en      (vc1_en),
+      .slot        (slot),
+      .horizon_ns  (horizon_ns),
+      .named       (named),
+      .ahead       (ahead),
+      .ingress_slot(ingress_slot),
+      .egress_ahead(egress_ahead),
+      .stream_late (stream_late),
+      .ahead_bytes (ahead_bytes),
+      .window_bytes(window_bytes),
+      .cand_tc     (cand_tc),
+      .cand_beats  (cand_beats),
+      .cand_stored (cand_stored),
+      .stream_busy (stream_busy),
+      .gate        (gate)
   );
 
 endmodule

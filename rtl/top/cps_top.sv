@@ -235,6 +235,13 @@ module cps_top
   logic [cps_tas_pkg::BUSY_W-1:0] stream_busy[NUM_EGRESS][NUM_VC];
   logic [NUM_EGRESS-1:0][NUM_VC-1:0] stream_accept;
   logic [NUM_EGRESS-1:0][NUM_VC-1:0][BEATS_W-1:0] stream_accept_beats;
+  logic [NUM_EGRESS-1:0][NUM_VC-1:0] stream_accept_stored;
+  logic stream_late[NUM_EGRESS][NUM_VC];
+  logic [NUM_EGRESS-1:0][NUM_VC-1:0][PORT_W-1:0] stream_accept_egress;
+  logic [NUM_EGRESS-1:0] egress_matched;
+  logic [NUM_EGRESS-1:0][BEATS_W-1:0] egress_matched_beats;
+  logic [NUM_EGRESS-1:0] egress_moved;
+  logic [NUM_EGRESS-1:0] egress_moved_eop;
   logic [NUM_EGRESS-1:0][NUM_VC-1:0] stream_take;
   logic [NUM_EGRESS-1:0][NUM_VC-1:0] stream_take_eop;
   logic [2**PORT_W-1:0][BEATS_W-1:0] grant_beats;  // padded for any acc_egress
@@ -245,6 +252,10 @@ module cps_top
   for (genvar egr = 0; egr < 2 ** PORT_W; egr++) begin : g_grant_beats
     if (egr < NUM_EGRESS) begin : g_egress
       assign grant_beats[egr] = grant[egr].gnt_beats;
+      assign egress_matched[egr] = grant[egr].gnt_valid && grant[egr].gnt_acc;
+      assign egress_matched_beats[egr] = grant[egr].gnt_beats;
+      assign egress_moved[egr] = egress[egr].valid && egress[egr].ready;
+      assign egress_moved_eop[egr] = egress[egr].beat.eop;
     end else begin : g_none
       assign grant_beats[egr] = '0;
     end
@@ -253,7 +264,10 @@ module cps_top
   for (genvar source = 0; source < NUM_EGRESS; source++) begin : g_stream_use
     for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
       assign stream_accept[source][vc] = accept[source].acc_valid[vc];
+      assign stream_accept_egress[source][vc] = accept[source].acc_egress[vc];
       assign stream_accept_beats[source][vc] = grant_beats[accept[source].acc_egress[vc]];
+      assign stream_accept_stored[source][vc] = accept[source].acc_egress[vc] >= PORT_W'(NUM_EGRESS)
+          || cand[source].stored[accept[source].acc_egress[vc]][vc][accept[source].acc_cls[vc]];
       assign stream_take[source][vc] = stream[source*NUM_VC+vc].valid && stream[source*NUM_VC+vc].ready;
       assign stream_take_eop[source][vc] = stream[source*NUM_VC+vc].beat.eop;
     end
@@ -267,9 +281,16 @@ module cps_top
       .now_ns      (sched_now_ns),
       .accept      (stream_accept),
       .accept_beats(stream_accept_beats),
+      .accept_stored(stream_accept_stored),
       .take        (stream_take),
       .take_eop    (stream_take_eop),
+      .accept_egress(stream_accept_egress),
+      .matched     (egress_matched),
+      .matched_beats(egress_matched_beats),
+      .moved       (egress_moved),
+      .moved_eop   (egress_moved_eop),
       .stream_busy (stream_busy),
+      .stream_late (stream_late),
       .ahead       (sched_ahead),
       .ingress_slot(sched_ingress_slot)
   );
@@ -287,6 +308,7 @@ module cps_top
         .ahead       (sched_ahead[egr]),
         .ingress_slot(sched_ingress_slot),
         .stream_busy (stream_busy),
+        .stream_late (stream_late),
         .backlog_dw  (egress_backlog_dw[egr]),
         .link_end    (tx_tlp_end[egr]),
         .prot_slot   (prot_slot[egr]),

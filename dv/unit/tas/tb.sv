@@ -104,6 +104,9 @@ module tb;
   logic                                              cand_stored [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
   logic          [         BUSY_W-1:0]               stream_busy [NUM_EGRESS] [    NUM_VC];
   logic          [BACKLOG_BYTES_W-1:0]               backlog     [ NUM_PORTS];
+  logic                                              late_ahead  [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC];
+  logic          [         NEED_W-1:0]               ahead_seen  [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC];
+  logic          [         NEED_W-1:0]               window_bytes[ NUM_PORTS];
   logic                                              gate        [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC] [NUM_CLS];
   prot_slot_t                                        slot        [ NUM_PORTS] [         2];
   logic          [         TIME_W-1:0]               horizon_ns  [ NUM_PORTS];
@@ -163,29 +166,32 @@ module tb;
         .EGRESS       (egress),
         .GRANT_TO_PINS(GRANT_TO_PINS)
     ) u_sched (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .now_ns       (now_ns),
-        .enable       (enable[egress]),
-        .rate         (rate[egress]),
-        .min_lead     (min_lead[egress]),
-        .min_slot     (min_slot[egress]),
-        .window       (window[egress]),
-        .vc1_en       (vc1_en[egress]),
-        .table_cmd    (table_cmd[egress]),
-        .table_status (table_status[egress]),
-        .table_events (table_events[egress]),
-        .table_rdata  (table_rdata[egress]),
-        .ahead        (ahead[egress]),
-        .ingress_slot (ingress_slot),
-        .backlog_bytes(backlog[egress]),
-        .cand_tc      (cand_tc),
-        .cand_beats   (cand_beats),
-        .cand_stored  (cand_stored),
-        .stream_busy  (stream_busy),
-        .gate         (gate[egress]),
-        .slot         (slot[egress]),
-        .horizon_ns   (horizon_ns[egress])
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .now_ns      (now_ns),
+        .enable      (enable[egress]),
+        .rate        (rate[egress]),
+        .min_lead    (min_lead[egress]),
+        .min_slot    (min_slot[egress]),
+        .window      (window[egress]),
+        .vc1_en      (vc1_en[egress]),
+        .table_cmd   (table_cmd[egress]),
+        .table_status(table_status[egress]),
+        .table_events(table_events[egress]),
+        .table_rdata (table_rdata[egress]),
+        .ahead       (ahead[egress]),
+        .ingress_slot(ingress_slot),
+        .egress_ahead(backlog[egress]),
+        .stream_late (late_ahead[egress]),
+        .ahead_bytes (ahead_seen[egress]),
+        .window_bytes(window_bytes[egress]),
+        .cand_tc     (cand_tc),
+        .cand_beats  (cand_beats),
+        .cand_stored (cand_stored),
+        .stream_busy (stream_busy),
+        .gate        (gate[egress]),
+        .slot        (slot[egress]),
+        .horizon_ns  (horizon_ns[egress])
     );
   end
 
@@ -196,13 +202,14 @@ module tb;
   u64                                  hist_ptp         [HIST];
   u64                                  hist_real_ps     [HIST];
   u64                                  hist_now         [HIST];
-  prot_slot_t                          hist_slot        [HIST] [ NUM_PORTS] [     2];
+  prot_slot_t                          hist_slot        [HIST] [ NUM_PORTS] [         2];
   u64                                  hist_horizon     [HIST] [ NUM_PORTS];
   logic          [               15:0] hist_rate        [HIST] [ NUM_PORTS];
   logic          [               15:0] hist_window      [HIST] [ NUM_PORTS];
   logic          [      NUM_PORTS-1:0] hist_enable      [HIST];
-  logic          [         BUSY_W-1:0] hist_busy        [HIST] [NUM_EGRESS] [NUM_VC];
+  logic          [         BUSY_W-1:0] hist_busy        [HIST] [NUM_EGRESS] [    NUM_VC];
   logic          [BACKLOG_BYTES_W-1:0] hist_backlog     [HIST] [ NUM_PORTS];
+  logic                                hist_late        [HIST] [ NUM_PORTS] [NUM_EGRESS] [NUM_VC];
   ingress_slot_t                       hist_ingress_slot[HIST] [ NUM_PORTS];
   ahead_t                              hist_ahead       [HIST] [ NUM_PORTS];
 
@@ -628,6 +635,7 @@ module tb;
     int next_index = 0;
     u64 allow[2];
     u64 cur_left;
+    u64 late_window;
     bit window_ok[2];
     logic [NAMED_W-1:0] named = ref_e[egress].named_active;
     rslot_t list[$];
@@ -651,6 +659,9 @@ module tb;
         rem_of(horizon, base);
     cur_left = (rem_of(current[1] ? seen[1].end_ns : seen[0].end_ns, base) * u64'(hist_rate[at(2)][egress])) >> 8;
     if (cur_left > 32767) cur_left = 32767;
+    // A stream holding a TLP that was not stored at its grant may need the whole window
+    late_window = (u64'(hist_window[at(1)][egress]) * u64'(hist_rate[at(1)][egress])) >> 8;
+    if (late_window > 32767) late_window = 32767;
     for (int index = 0; index < 2; index++) begin
       allow[index] = (limit[index] * u64'(hist_rate[at(2)][egress])) >> 8;
       window_ok[index] = limit[index] >= u64'(hist_window[at(2)][egress]);
@@ -671,6 +682,7 @@ module tb;
           bit admit_next;
           int which;
           u64 ahead_bytes;
+          bit late;
           u64 need;
           bit fits;
           bit slot_ok;
@@ -685,7 +697,9 @@ module tb;
               (!current[1] || pair_in(seen[1].ingress, seen[1].tc, ingress, tc));
           admit_next = link1 && next_valid && pair_in(seen[next_index].ingress, seen[next_index].tc, ingress, tc);
           which = admit_next ? 1 : 0;
+          late = hist_late[at(0)][egress][ingress][vc];
           ahead_bytes = u64'(hist_busy[at(0)][ingress][vc]) * BEAT_BYTES;
+          if (late && ahead_bytes < late_window) ahead_bytes = late_window;
           if (ahead_bytes < u64'(hist_backlog[at(0)][egress])) ahead_bytes = u64'(hist_backlog[at(0)][egress]);
           // An admitted TLP must also reach the link before the covering slot ends
           admit_cur = admit_cur && ahead_bytes < cur_left;
@@ -794,6 +808,7 @@ module tb;
     end
     hist_busy[slot_index] = stream_busy;
     hist_backlog[slot_index] = backlog;
+    hist_late[slot_index] = late_ahead;
 
     if (!rst_n) begin
       reset_reference();
@@ -1116,6 +1131,9 @@ module tb;
         stream_busy[ingress][vc] <= ($urandom_range(3) == 0) ? BUSY_W'($urandom_range(40)) : '0;
         if (ingress < NUM_PORTS && vc == 0) begin
           backlog[ingress] <= ($urandom_range(2) == 0) ? '0 : BACKLOG_BYTES_W'($urandom_range(1200));
+        end
+        for (int egress = 0; egress < NUM_PORTS; egress++) begin
+          late_ahead[egress][ingress][vc] <= $urandom_range(4) == 0;
         end
         for (int cls = 0; cls < NUM_CLS; cls++) begin
           cand_tc[ingress][vc][cls]     <= 3'($urandom);

@@ -19,6 +19,8 @@ module tb_egress;
     int     beats;
     longint accepted;    // cycle
     longint first_read;  // cycle, -1 before
+    longint last_read;   // cycle, -1 before
+    bit     stored;      // tail stored at the grant; otherwise a beat arrives every other cycle
     real    start_ns;
     real    end_ns;
     bit     placed;
@@ -62,21 +64,28 @@ module tb_egress;
   cps_route_if route ();
   cps_grant_if grant ();
 
-  logic          [      TIME_W-1:0]                          now_ns;
-  sched_cfg_t                                                cfg;
-  table_cmd_t                                                table_cmd;
-  sched_report_t                                             report;
-  ahead_t                                                    ahead        [ NUM_PORTS];
-  ahead_t                                                    dut_ahead;
-  ingress_slot_t                                             ingress_slot [ NUM_PORTS];
-  logic          [      BUSY_W-1:0]                          stream_busy  [NUM_EGRESS] [NUM_VC];
-  logic          [BACKLOG_DW_W-1:0]                          backlog_dw;
-  logic                                                      link_end;
-  prot_slot_t                                                prot_slot;
-  logic          [  NUM_EGRESS-1:0][NUM_VC-1:0]              accept;
-  logic          [  NUM_EGRESS-1:0][NUM_VC-1:0][BEATS_W-1:0] accept_beats;
-  logic          [  NUM_EGRESS-1:0][NUM_VC-1:0]              take;
-  logic          [  NUM_EGRESS-1:0][NUM_VC-1:0]              take_eop;
+  logic          [      TIME_W-1:0]                           now_ns;
+  sched_cfg_t                                                 cfg;
+  table_cmd_t                                                 table_cmd;
+  sched_report_t                                              report;
+  ahead_t                                                     ahead         [ NUM_PORTS];
+  ahead_t                                                     dut_ahead;
+  ingress_slot_t                                              ingress_slot  [ NUM_PORTS];
+  logic          [      BUSY_W-1:0]                           stream_busy   [NUM_EGRESS] [NUM_VC];
+  logic          [BACKLOG_DW_W-1:0]                           backlog_dw;
+  logic                                                       link_end;
+  prot_slot_t                                                 prot_slot;
+  logic          [  NUM_EGRESS-1:0][ NUM_VC-1:0]              accept;
+  logic          [  NUM_EGRESS-1:0][ NUM_VC-1:0][BEATS_W-1:0] accept_beats;
+  logic          [  NUM_EGRESS-1:0][ NUM_VC-1:0]              take;
+  logic          [  NUM_EGRESS-1:0][ NUM_VC-1:0]              take_eop;
+  logic          [  NUM_EGRESS-1:0][ NUM_VC-1:0]              accept_stored;
+  logic                                                       stream_late   [NUM_EGRESS] [NUM_VC];
+  logic          [  NUM_EGRESS-1:0][ NUM_VC-1:0][ PORT_W-1:0] accept_egress;
+  logic          [  NUM_EGRESS-1:0]                           matched;
+  logic          [  NUM_EGRESS-1:0][BEATS_W-1:0]              matched_beats;
+  logic          [  NUM_EGRESS-1:0]                           moved;
+  logic          [  NUM_EGRESS-1:0]                           moved_eop;
 
   for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_ahead
     if (egress == EGRESS) begin : g_dut
@@ -87,18 +96,25 @@ module tb_egress;
   end
 
   cps_tas_common u_common (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .src_rst_n   ({NUM_EGRESS{rst_n}}),
-      .ptp_time_ns (ptp),
-      .now_ns      (now_ns),
-      .accept      (accept),
-      .accept_beats(accept_beats),
-      .take        (take),
-      .take_eop    (take_eop),
-      .stream_busy (stream_busy),
-      .ahead       (ahead),
-      .ingress_slot(ingress_slot)
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .src_rst_n    ({NUM_EGRESS{rst_n}}),
+      .ptp_time_ns  (ptp),
+      .now_ns       (now_ns),
+      .accept       (accept),
+      .accept_beats (accept_beats),
+      .accept_stored(accept_stored),
+      .take         (take),
+      .take_eop     (take_eop),
+      .accept_egress(accept_egress),
+      .matched      (matched),
+      .matched_beats(matched_beats),
+      .moved        (moved),
+      .moved_eop    (moved_eop),
+      .stream_busy  (stream_busy),
+      .stream_late  (stream_late),
+      .ahead        (ahead),
+      .ingress_slot (ingress_slot)
   );
 
   cps_tas_egress #(
@@ -113,6 +129,7 @@ module tb_egress;
       .ahead       (dut_ahead),
       .ingress_slot(ingress_slot),
       .stream_busy (stream_busy),
+      .stream_late (stream_late),
       .backlog_dw  (backlog_dw),
       .link_end    (link_end),
       .prot_slot   (prot_slot),
@@ -152,7 +169,7 @@ module tb_egress;
             desc.data_credits                     = DCRD_W'(head[ingress][vc][cls].beats);
             cand[ingress].elig[egress][vc][cls]   = egress == EGRESS && head_valid[ingress][vc][cls];
             cand[ingress].desc[egress][vc][cls]   = desc;
-            cand[ingress].stored[egress][vc][cls] = 1'b1;
+            cand[ingress].stored[egress][vc][cls] = head[ingress][vc][cls].stored;
           end
         end
       end
@@ -165,6 +182,8 @@ module tb_egress;
     tlp.vc         = vc;
     tlp.beats      = 1 + $urandom_range(MAX_TLP_BEATS - 1);
     tlp.first_read = -1;
+    tlp.last_read  = -1;
+    tlp.stored     = $urandom_range(4) != 0;
     tlp.placed     = 1'b0;
     if (vc == 1) begin
       tlp.tc = (ingress == NAMED_INGRESS && $urandom_range(9) != 0) ? NAMED_TC : 7;
@@ -177,19 +196,44 @@ module tb_egress;
   // CROSSBAR AND STREAMS
   // A stream holds at most two accepted TLPs and reads one beat a cycle. A grant is declined at
   // random or when its stream is full.
-  tlp_t stream_queue     [NUM_EGRESS]                                       [NUM_VC] [$];
-  int   stream_left      [NUM_EGRESS]                                       [NUM_VC];
-  tlp_t egress_queue     [         $];  // accepted for the egress, in order
-  tlp_t on_link          [         $];  // placed on the link, not yet ended
-  real  link_free_ns;
+  tlp_t stream_queue[NUM_EGRESS][NUM_VC][$];
+  int stream_left[NUM_EGRESS][NUM_VC];
+  tlp_t egress_queue[$];  // accepted for the egress, in order
+  tlp_t on_link[$];  // placed on the link, not yet ended
+  real link_free_ns;
   logic accept_roll;
   logic may_grant_q;
-  logic stream_full      [NUM_EGRESS]                                       [NUM_VC];
-  logic stream_front_last[NUM_EGRESS]                                       [NUM_VC];
-  logic stream_busy_model[NUM_EGRESS]                                       [NUM_VC];
+  logic stream_full[NUM_EGRESS][NUM_VC];
+  logic stream_front_last[NUM_EGRESS][NUM_VC];
+  logic stream_busy_model[NUM_EGRESS][NUM_VC];
+  bit stream_wait[NUM_EGRESS][NUM_VC];  // a cut-through beat not yet in
 
   assign grant.gnt_acc   = accept_roll && !stream_full[grant.gnt_src][grant.gnt_vc];
   assign grant.may_grant = may_grant_q;
+
+  assign accept_egress   = {NUM_EGRESS * NUM_VC{PORT_W'(EGRESS)}};
+
+  always_comb begin
+    matched               = '0;
+    matched_beats         = '0;
+    moved                 = '0;
+    moved_eop             = '0;
+    matched[EGRESS]       = grant.gnt_valid && grant.gnt_acc;
+    matched_beats[EGRESS] = grant.gnt_beats;
+    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        moved[EGRESS] |= take[ingress][vc];
+        moved_eop[EGRESS] |= take[ingress][vc] && take_eop[ingress][vc];
+      end
+    end
+  end
+
+  always_comb begin
+    accept_stored = '1;
+    if (grant.gnt_valid) begin
+      accept_stored[grant.gnt_src][grant.gnt_vc] = head[grant.gnt_src][grant.gnt_vc][grant.gnt_cls].stored;
+    end
+  end
 
   always_comb begin
     accept       = '0;
@@ -293,6 +337,7 @@ module tb_egress;
 
   always @(posedge clk) begin
     real now_real;
+    bit  moving;
     now_real = real_ns(cycle);
     if (!rst_n) begin
       link_free_ns = 0.0;
@@ -318,6 +363,11 @@ module tb_egress;
                   && egress_queue[index].vc == vc && egress_queue[index].accepted
                   == stream_queue[ingress][vc][0].accepted) begin
                 egress_queue[index].first_read = cycle;
+              end
+              if (egress_queue[index].last_read < 0 && egress_queue[index].ingress == ingress
+                  && egress_queue[index].vc == vc && egress_queue[index].accepted
+                  == stream_queue[ingress][vc][0].accepted && stream_left[ingress][vc] == 1) begin
+                egress_queue[index].last_read = cycle;
               end
             end
             stream_left[ingress][vc]--;
@@ -352,13 +402,16 @@ module tb_egress;
         end
       end
 
-      // Link placement in accept order, once the first beat has been read
-      while (egress_queue.size() != 0 && egress_queue[0].first_read >= 0) begin
+      // Link placement in accept order, once the last beat has been read. A cut-through TLP can
+      // end no sooner than its last beat arrives.
+      while (egress_queue.size() != 0 && egress_queue[0].last_read >= 0) begin
         tlp_t tlp;
         tlp = egress_queue.pop_front();
         tlp.start_ns = real_ns(tlp.first_read + PINS_AFTER_READ);
         if (tlp.start_ns < link_free_ns) tlp.start_ns = link_free_ns;
-        tlp.end_ns   = tlp.start_ns + bytes_of(tlp) / link_bytes_per_ns;
+        tlp.end_ns = tlp.start_ns + bytes_of(tlp) / link_bytes_per_ns;
+        if (tlp.end_ns < real_ns(tlp.last_read + PINS_AFTER_READ + 1))
+          tlp.end_ns = real_ns(tlp.last_read + PINS_AFTER_READ + 1);
         link_free_ns = tlp.end_ns;
         check_placement(tlp);
         on_link.push_back(tlp);
@@ -402,9 +455,15 @@ module tb_egress;
       if (active_cycle >= 0 && cycle > active_cycle + 4) check_prot_slot(now_real);
       for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
         for (int vc = 0; vc < NUM_VC; vc++) begin
-          stream_full[ingress][vc]       <= stream_queue[ingress][vc].size() >= 2;
-          stream_busy_model[ingress][vc] <= stream_queue[ingress][vc].size() != 0;
-          stream_front_last[ingress][vc] <= stream_queue[ingress][vc].size() != 0 && stream_left[ingress][vc] == 1;
+          stream_full[ingress][vc] <= stream_queue[ingress][vc].size() >= 2;
+          // A TLP moves when it is at the front of its stream and of the egress, one beat a cycle,
+          // and a cut-through one a beat every other cycle
+          moving = stream_queue[ingress][vc].size() != 0 && egress_queue.size() != 0
+              && egress_queue[0].ingress == ingress && egress_queue[0].vc == vc
+              && egress_queue[0].accepted == stream_queue[ingress][vc][0].accepted;
+          stream_wait[ingress][vc] = moving && !stream_queue[ingress][vc][0].stored && !stream_wait[ingress][vc];
+          stream_busy_model[ingress][vc] <= moving && !stream_wait[ingress][vc];
+          stream_front_last[ingress][vc] <= moving && stream_left[ingress][vc] == 1 && !stream_wait[ingress][vc];
         end
       end
     end
@@ -451,7 +510,9 @@ module tb_egress;
     cfg.rate     = RATE_W'(RATES[$urandom_range(2)]);
     cfg.min_lead = 32'd1000;
     cfg.min_slot = MIN_SLOT_RESET;
-    cfg.window   = WINDOW_RESET;
+    // The window covers a cut-through TLP of the most beats at a beat every other cycle, and the
+    // grant-to-pins pipeline
+    cfg.window   = REM_W'((2 * MAX_TLP_BEATS + PINS_AFTER_READ + 8) * CYCLE_PS / 1000 + 24);
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
       cfg.weight[ingress] = WEIGHT_W'(1 + $urandom_range(3));
     end
