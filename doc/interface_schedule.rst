@@ -141,20 +141,17 @@ the following hold.
   must be a VC1 TLP (on the egress link) whose ingress port and TC every
   covering slot names, and it must reach the link before the last covering
   slot ends at ``E``:
-  ``max(busy * B, K) < floor(min(E - T, 65535) * LINK_RATE / 256)``, with
-  ``busy``, ``B`` and ``K`` as below. While no slot covers ``T``, a VC1 TLP
+  ``A < floor(min(E - T, 65535) * LINK_RATE / 256)``, with ``A`` as below. While no slot covers ``T``, a VC1 TLP
   whose ingress and TC some protected slot of the active table names is held
   for its slot.
 - Length. Let ``X`` be the start of the next protected slot after ``T``. For
   a candidate that this slot admits, ``X`` is the start of the slot after it.
   Where the look-ahead shows no such slot, ``X`` is the horizon. The
   candidate fits when
-  ``beats * B + 8 + max(busy * B, K) <= floor(min(X - T, 65535) * LINK_RATE / 256)``.
-  Here ``beats`` is the TLP's beats, ``B`` the bytes of a beat (32 or 16) and
-  8 bytes stand for the framing token and LCRC. ``busy`` is the beats that
-  the candidate's ingress read stream has accepted for any egress and not yet
-  read from its buffer. ``K`` is the egress backlog in bytes, described
-  below.
+  ``beats * B + 8 + A <= floor(min(X - T, 65535) * LINK_RATE / 256)``.
+  Here ``beats`` is the TLP's beats, ``B`` the bytes of a beat (32 or 16),
+  8 bytes stand for the framing token and LCRC, and ``A`` is what is ahead
+  of the candidate, described below.
 - Tail. A candidate whose tail is not yet stored also needs
   ``X - T >= GUARD_WINDOW``, because it leaves at its ingress link's pace.
 - Other egresses. For a VC1 candidate from port ``i``, let ``P`` be the
@@ -163,21 +160,36 @@ the following hold.
   ``P - T >= GUARD_WINDOW + 2 * busy + 2 ns``, with ``busy`` that of the
   ingress's VC1 stream, so that it does not hold the stream into that slot.
 
-The backlog ``K`` is what will be on the link ahead of the candidate. It
-counts, in the cycle of the decision:
+What is ahead of a candidate, ``A``, is counted in bytes of link time from
+``T`` in the cycle of the decision. It is the largest of three terms.
 
-- the dwords accepted for the egress and not yet on the link, at 4 bytes
-  each, where a TLP that has not fully entered the egress unit counts with
-  the bound of its header and payload (4 header dwords, a digest dword and the
-  payload in whole credits);
-- 8 bytes of framing for every TLP accepted for the egress whose last beat
-  has not left the TX pins;
-- the TLP granted in the cycle before, at ``beats * B + 8``, until the
-  crossbar declines it or the egress counts it as accepted.
+- Its stream. ``busy * B``, where ``busy`` is the cycles until the
+  candidate's ingress read stream has sent everything it accepted. When the
+  stream accepts a TLP, ``busy`` becomes the larger of ``busy`` and the
+  beats matched ahead of that TLP on its egress plus ``MAX_TLP_BEATS - 1``
+  (16 in the large build, 33 in the small one), plus the TLP's beats. It
+  falls by one every cycle. While the stream holds a TLP whose tail was not
+  stored at its grant, the term is at least
+  ``W = floor(GUARD_WINDOW * LINK_RATE / 256)``.
+- The reported backlog ``K``: the dwords accepted for the egress and not yet
+  on the link at 4 bytes each, where a TLP that has not fully entered the
+  egress unit counts with the bound of its header and payload (4 header
+  dwords, a digest dword and the payload in whole credits); 8 bytes of
+  framing for every TLP accepted for the egress whose last beat has not left
+  the TX pins; and the TLP granted in the cycle before, at
+  ``beats * B + 8``.
+- The link-free bound ``L``. A grant's own end is bounded by its ``A`` plus
+  ``beats * B + 8``, or by ``W`` when its tail was not stored, whichever is
+  later. ``L`` takes the later of itself and the grant's end in the cycle
+  after the grant, keeps it only if the crossbar accepts the grant, and
+  falls every cycle by what the link moves in 1.875 ns at LINK_RATE, rounded
+  down.
 
 A grant therefore counts from the cycle after it is made, so two grants on
 consecutive cycles see each other, and a declined one is dropped in the
-cycle of its answer.
+cycle of its answer. A TLP that starts late, because its stream waited for
+another egress or its tail was still arriving, holds back every TLP granted
+behind it on the egress.
 
 With ENABLE clear every candidate may be granted. LINK_RATE must not exceed
 the bytes a beat carries per cycle (17.06 bytes/ns in the large build, 8.53 in

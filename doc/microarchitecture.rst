@@ -185,8 +185,8 @@ block                        function
 ``cps_tas_guard``            the gate of every candidate, five register stages
                              from ``now_ns`` to the gate
 ``cps_tas_cross``            earliest slot naming each ingress over all egresses
-``cps_tas_common``           the ``ptp_time_ns`` register, the busy beats of every
-                             ingress read stream, and ``cps_tas_cross``
+``cps_tas_common``           the ``ptp_time_ns`` register, mirrors of the crossbar's
+                             queues, and ``cps_tas_cross``
 ``cps_tas_regs``             the registers, in ``cps_cfg_vendor``
 ============================ ===================================================
 
@@ -210,9 +210,22 @@ block                        function
   cycle in which the grant in flight stops counting. The TLP count restarts
   whenever the backlog is empty, so a TLP that ``cps_tx`` drops does not hold
   it up.
-- The busy beats of a read stream mirror the crossbar's queue of two accepted
-  TLPs from the accepts and the beats read from the buffer. A TLP leaves at
-  its eop, so one that ends early with abort leaves no residue.
+- The backlog assumes that what is accepted leaves from the guard time on,
+  which fails for a TLP that starts late. Each egress therefore also keeps a
+  bound of when its link is free, in bytes of link time from the guard time
+  with 8 fraction bits. At every grant it takes the winner's end: what the
+  guard saw ahead of the winner (registered from the decision) plus its
+  length, or the guard window when its tail was not stored. It keeps that
+  end only once the grant is accepted, and it drains by 15/8 of the rate a
+  cycle. The guard takes the later of the bound and the backlog.
+- ``cps_tas_common`` mirrors the crossbar's queues from the accepts, the
+  buffer reads and the beats that reach each egress: per egress the beats
+  matched and not yet moved, per stream the cycles until it has sent what it
+  accepted. A TLP counts the beats matched ahead of it on its egress and the
+  tail (``MAX_TLP_BEATS - 1``) that the egress's front may still wait for on
+  its own stream. Each TLP leaves a queue at its eop, so one that ends early
+  with abort leaves no residue. A stream that holds a TLP not stored at its
+  grant counts the whole guard window.
 - ``prot_slot[port]`` in ``cps_top`` gives power management one conservative
   slot per egress port: it starts with the first protected slot that has not
   ended, names the ingress ports of both slots in the look-ahead, and ends at
