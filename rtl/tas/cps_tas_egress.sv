@@ -135,7 +135,6 @@ module cps_tas_egress
 
   logic [FREE_W-1:0] drain;  // link bytes a cycle, with fraction bits
   logic [NEED_W-1:0] ahead_bytes[NUM_EGRESS][NUM_VC];
-  logic [NEED_W-1:0] ahead_q[NUM_EGRESS][NUM_VC];  // as the guard saw it when deciding
   logic [NEED_W-1:0] window_bytes;
   logic grant_stored;
   logic [FREE_W-1:0] grant_end;
@@ -152,22 +151,45 @@ module cps_tas_egress
   // 1.875 ns a cycle is 15/8 of the rate, rounded down so that the bound drains no faster than the link
   assign drain = FREE_W'((RATE_W + 4)'(cfg.rate) * (RATE_W + 4)'(15) >> 3);
 
-  always_ff @(posedge clk) begin
-    ahead_q <= ahead_bytes;
+  // Indexed by the grant's source, so padded to every value it can take
+  localparam int SOURCES = 2 ** PORT_W;
+  localparam int CLASSES = 2 ** $bits(cls_e);
+
+  logic [SOURCES-1:0][NUM_VC-1:0][CLASSES-1:0] stored_by_source;
+  logic [SOURCES-1:0][NUM_VC-1:0][ NEED_W-1:0] ahead_by_source_q;
+
+  for (genvar source = 0; source < SOURCES; source++) begin : g_source
+    for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
+      for (genvar cls = 0; cls < CLASSES; cls++) begin : g_cls
+        if (source < NUM_EGRESS && cls < NUM_CLS) begin : g_queue
+          assign stored_by_source[source][vc][cls] = cand_stored[source][vc][cls];
+        end else begin : g_none
+          assign stored_by_source[source][vc][cls] = 1'b1;
+        end
+      end
+
+      if (source < NUM_EGRESS) begin : g_ahead
+        always_ff @(posedge clk) begin
+          ahead_by_source_q[source][vc] <= ahead_bytes[source][vc];
+        end
+      end else begin : g_none
+        assign ahead_by_source_q[source][vc] = '0;
+      end
+    end
   end
 
   function automatic logic [FREE_W-1:0] less_drain(input logic [FREE_W-1:0] bound, input logic [FREE_W-1:0] step);
     return (bound > step) ? bound - step : '0;
   endfunction
 
-  assign grant_stored = cand_stored[gnt.gnt_src][gnt.gnt_vc][gnt.gnt_cls];
+  assign grant_stored = stored_by_source[gnt.gnt_src][gnt.gnt_vc][gnt.gnt_cls];
 
   // End of the grant in flight: after what was ahead of it, or within the window when its tail was
   // not stored, one cycle later than when it was decided
   always_comb begin
     logic [FREE_W-1:0] after_ahead;
     logic [FREE_W-1:0] in_window;
-    after_ahead = FREE_W'({ahead_q[gnt.gnt_src][gnt.gnt_vc], AHEAD_FRAC'(0)})
+    after_ahead = FREE_W'({ahead_by_source_q[gnt.gnt_src][gnt.gnt_vc], AHEAD_FRAC'(0)})
         + FREE_W'({grant_bytes + BACKLOG_BYTES_W'(TLP_OVERHEAD_BYTES), AHEAD_FRAC'(0)});
     in_window = grant_stored ? '0 : FREE_W'({window_bytes, AHEAD_FRAC'(0)});
     grant_end = (after_ahead > in_window) ? after_ahead : in_window;
