@@ -53,6 +53,7 @@ module cps_tas_common
   localparam int STREAM_TAIL = MAX_TLP_BEATS - 1;  // beats a stream may still owe its front TLP
 
   logic [2**PORT_W-1:0][BUSY_W-1:0] egress_backlog;  // padded for any egress number
+  logic [NUM_EGRESS-1:0][EGRESS_COUNT_W-1:0] egress_count_flat;
 
   for (genvar egress = 0; egress < 2 ** PORT_W; egress++) begin : g_egress
     if (egress < NUM_EGRESS) begin : g_port
@@ -102,7 +103,8 @@ module cps_tas_common
         end
       end
 
-      assign egress_backlog[egress] = total_q;
+      assign egress_backlog[egress]    = total_q;
+      assign egress_count_flat[egress] = count_q;
     end else begin : g_none
       assign egress_backlog[egress] = '0;
     end
