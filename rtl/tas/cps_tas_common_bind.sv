@@ -1,6 +1,7 @@
-// Binds the stream occupancy checker.
+// Binds the checker of the crossbar queue mirrors.
 bind cps_tas_common cps_tas_common_checker u_common_checker (
     .clk         (clk),
+    .rst_n       (rst_n),
     .src_rst_n   (src_rst_n),
     .accept      (accept),
     .take        (take),

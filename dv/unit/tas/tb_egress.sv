@@ -206,7 +206,7 @@ module tb_egress;
   logic stream_full[NUM_EGRESS][NUM_VC];
   logic stream_front_last[NUM_EGRESS][NUM_VC];
   logic stream_busy_model[NUM_EGRESS][NUM_VC];
-  bit stream_wait[NUM_EGRESS][NUM_VC];  // a cut-through beat not yet in
+  bit stream_wait[NUM_EGRESS][NUM_VC];  // the next beat of a cut-through TLP has not arrived
 
   assign grant.gnt_acc   = accept_roll && !stream_full[grant.gnt_src][grant.gnt_vc];
   assign grant.may_grant = may_grant_q;
@@ -302,14 +302,18 @@ module tb_egress;
       slot_end   = slot_start + slot_length;
       if (tlp.start_ns < slot_end && tlp.end_ns > slot_start) begin
         fail($sformatf(
-             "ingress %0d vc %0d tc %0d on the link [%0.2f, %0.2f) overlaps protected slot [%0.2f, %0.2f)",
+             "ingress %0d vc %0d tc %0d on the link [%0.2f, %0.2f) overlaps protected slot [%0.2f, %0.2f) (accepted %0d, read %0d to %0d, stored %b)",
              tlp.ingress,
              tlp.vc,
              tlp.tc,
              tlp.start_ns,
              tlp.end_ns,
              slot_start,
-             slot_end
+             slot_end,
+             tlp.accepted,
+             tlp.first_read,
+             tlp.last_read,
+             tlp.stored
              ));
       end else if (tlp.end_ns <= slot_start && slot_start - tlp.end_ns < 64.0) begin
         close_calls++;
@@ -456,12 +460,14 @@ module tb_egress;
       for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
         for (int vc = 0; vc < NUM_VC; vc++) begin
           stream_full[ingress][vc] <= stream_queue[ingress][vc].size() >= 2;
-          // A TLP moves when it is at the front of its stream and of the egress, one beat a cycle,
-          // and a cut-through one a beat every other cycle
+          // A TLP moves when it is at the front of its stream and of the egress, one beat a cycle.
+          // The beats of a cut-through TLP arrive one every other cycle from its accept.
           moving = stream_queue[ingress][vc].size() != 0 && egress_queue.size() != 0
               && egress_queue[0].ingress == ingress && egress_queue[0].vc == vc
               && egress_queue[0].accepted == stream_queue[ingress][vc][0].accepted;
-          stream_wait[ingress][vc] = moving && !stream_queue[ingress][vc][0].stored && !stream_wait[ingress][vc];
+          stream_wait[ingress][vc] = moving && !stream_queue[ingress][vc][0].stored
+              && cycle + 1 < stream_queue[ingress][vc][0].accepted
+              + 2 * longint'(stream_queue[ingress][vc][0].beats - stream_left[ingress][vc]);
           stream_busy_model[ingress][vc] <= moving && !stream_wait[ingress][vc];
           stream_front_last[ingress][vc] <= moving && stream_left[ingress][vc] == 1 && !stream_wait[ingress][vc];
         end
