@@ -439,7 +439,8 @@ module tb_egress;
         backlog_model += u64'($ceil(left / 4.0));
       end
       backlog_dw  <= BACKLOG_DW_W'(backlog_model);
-      may_grant_q <= backlog_model * 4 < u64'(EGRESS_ROOM_BYTES);
+      // The crossbar egress holds four matched TLPs, one of them perhaps the grant in flight
+      may_grant_q <= backlog_model * 4 < u64'(EGRESS_ROOM_BYTES) && egress_queue.size() < 3;
 
       // New TLPs: the named pair and VC0 saturate, other VC1 comes now and then
       for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
