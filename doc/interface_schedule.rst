@@ -141,9 +141,9 @@ the following hold.
   must be a VC1 TLP (on the egress link) whose ingress port and TC every
   covering slot names, and it must reach the link before the last covering
   slot ends at ``E``:
-  ``A < floor(min(E - T, 65535) * LINK_RATE / 256)``, with ``A`` as below. While no slot covers ``T``, a VC1 TLP
-  whose ingress and TC some protected slot of the active table names is held
-  for its slot.
+  ``A < floor(min(E - T, 65535) * LINK_RATE / 256)``, with ``A`` as below.
+  While no slot covers ``T``, a VC1 TLP whose ingress and TC some protected
+  slot of the active table names is held for its slot.
 - Length. Let ``X`` be the start of the next protected slot after ``T``. For
   a candidate that this slot admits, ``X`` is the start of the slot after it.
   Where the look-ahead shows no such slot, ``X`` is the horizon. The
