@@ -3,9 +3,8 @@ module cps_tas_sched
   import cps_pkg::*;
   import cps_tas_pkg::*;
 #(
-    parameter int EGRESS            = 0,
-    parameter int GRANT_TO_PINS     = 6,
-    parameter int EGRESS_WAIT_BEATS = 12
+    parameter int EGRESS        = 0,
+    parameter int GRANT_TO_PINS = 6
 ) (
     input logic clk,
     input logic rst_n,
@@ -30,12 +29,16 @@ module cps_tas_sched
     output ahead_t        ahead,
     input  ingress_slot_t ingress_slot[NUM_PORTS],
 
-    // CANDIDATES
-    input  logic [        2:0] cand_tc    [NUM_EGRESS][NUM_VC][NUM_CLS],
-    input  logic [BEATS_W-1:0] cand_beats [NUM_EGRESS][NUM_VC][NUM_CLS],
-    input  logic               cand_stored[NUM_EGRESS][NUM_VC][NUM_CLS],
-    input  logic [ BUSY_W-1:0] stream_busy[NUM_EGRESS][NUM_VC],
-    output logic               gate       [NUM_EGRESS][NUM_VC][NUM_CLS],
+    // EGRESS LINK AND CANDIDATES
+    input  logic [BACKLOG_BYTES_W-1:0] egress_ahead,
+    input  logic                       stream_late [NUM_EGRESS][NUM_VC],
+    output logic [         NEED_W-1:0] ahead_bytes [NUM_EGRESS][NUM_VC],
+    output logic [         NEED_W-1:0] window_bytes,
+    input  logic [                2:0] cand_tc     [NUM_EGRESS][NUM_VC][NUM_CLS],
+    input  logic [        BEATS_W-1:0] cand_beats  [NUM_EGRESS][NUM_VC][NUM_CLS],
+    input  logic                       cand_stored [NUM_EGRESS][NUM_VC][NUM_CLS],
+    input  logic [         BUSY_W-1:0] stream_busy [NUM_EGRESS][NUM_VC],
+    output logic                       gate        [NUM_EGRESS][NUM_VC][NUM_CLS],
 
     // LOOK-AHEAD FOR POWER MANAGEMENT
     output prot_slot_t              slot      [2],
@@ -105,9 +108,8 @@ module cps_tas_sched
 
   // GUARD BAND
   cps_tas_guard #(
-      .EGRESS           (EGRESS),
-      .GRANT_TO_PINS    (GRANT_TO_PINS),
-      .EGRESS_WAIT_BEATS(EGRESS_WAIT_BEATS)
+      .EGRESS       (EGRESS),
+      .GRANT_TO_PINS(GRANT_TO_PINS)
   ) u_guard (
       .clk         (clk),
       .rst_n       (rst_n),
@@ -121,6 +123,10 @@ module cps_tas_sched
       .named       (named),
       .ahead       (ahead),
       .ingress_slot(ingress_slot),
+      .egress_ahead(egress_ahead),
+      .stream_late (stream_late),
+      .ahead_bytes (ahead_bytes),
+      .window_bytes(window_bytes),
       .cand_tc     (cand_tc),
       .cand_beats  (cand_beats),
       .cand_stored (cand_stored),

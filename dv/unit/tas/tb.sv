@@ -4,7 +4,6 @@ module tb;
   import cps_tas_pkg::*;
 
   localparam int GRANT_TO_PINS = 6;
-  localparam int EGRESS_WAIT = 12;
   localparam int DELAY = guard_delay_ns(GRANT_TO_PINS);
   localparam int HIST = 16;
   localparam int SETTLE = 6;  // cycles the look-ahead may lag a commit, cancel or swap
@@ -93,55 +92,66 @@ module tb;
   end
 
   // DESIGN UNDER TEST
-  logic                                         req_valid;
-  logic                                         req_write;
-  logic          [REG_ADDR_W-1:0]               req_addr;
-  logic          [          31:0]               req_wdata;
-  logic          [           3:0]               req_strb;
-  logic          [          31:0]               rsp_rdata;
-  logic          [ NUM_PORTS-1:0]               vc1_en;
-  logic          [           2:0]               cand_tc     [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
-  logic          [   BEATS_W-1:0]               cand_beats  [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
-  logic                                         cand_stored [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
-  logic          [    BUSY_W-1:0]               stream_busy [NUM_EGRESS] [    NUM_VC];
-  logic                                         gate        [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC] [NUM_CLS];
-  prot_slot_t                                   slot        [ NUM_PORTS] [         2];
-  logic          [    TIME_W-1:0]               horizon_ns  [ NUM_PORTS];
-  logic                                         irq;
+  logic                                              req_valid;
+  logic                                              req_write;
+  logic          [     REG_ADDR_W-1:0]               req_addr;
+  logic          [               31:0]               req_wdata;
+  logic          [                3:0]               req_strb;
+  logic          [               31:0]               rsp_rdata;
+  logic          [      NUM_PORTS-1:0]               vc1_en;
+  logic          [                2:0]               cand_tc     [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
+  logic          [        BEATS_W-1:0]               cand_beats  [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
+  logic                                              cand_stored [NUM_EGRESS] [    NUM_VC] [NUM_CLS];
+  logic          [         BUSY_W-1:0]               stream_busy [NUM_EGRESS] [    NUM_VC];
+  logic          [BACKLOG_BYTES_W-1:0]               backlog     [ NUM_PORTS];
+  logic                                              late_ahead  [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC];
+  logic          [         NEED_W-1:0]               ahead_seen  [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC];
+  logic          [         NEED_W-1:0]               window_bytes[ NUM_PORTS];
+  logic                                              gate        [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC] [NUM_CLS];
+  prot_slot_t                                        slot        [ NUM_PORTS] [         2];
+  logic          [         TIME_W-1:0]               horizon_ns  [ NUM_PORTS];
+  logic                                              irq;
 
-  table_cmd_t                                   table_cmd   [ NUM_PORTS];
-  table_status_t                                table_status[ NUM_PORTS];
-  table_event_t                                 table_events[ NUM_PORTS];
-  logic          [          31:0]               table_rdata [ NUM_PORTS];
-  logic          [ NUM_PORTS-1:0]               enable;
-  logic          [    RATE_W-1:0]               rate        [ NUM_PORTS];
-  logic          [NUM_EGRESS-1:0][WEIGHT_W-1:0] weight      [ NUM_PORTS];
-  logic          [          31:0]               min_lead    [ NUM_PORTS];
-  logic          [  LENGTH_W-1:0]               min_slot    [ NUM_PORTS];
-  logic          [     REM_W-1:0]               window      [ NUM_PORTS];
-  ahead_t                                       ahead       [ NUM_PORTS];
-  ingress_slot_t                                ingress_slot[ NUM_PORTS];
+  table_cmd_t                                        table_cmd   [ NUM_PORTS];
+  table_status_t                                     table_status[ NUM_PORTS];
+  table_event_t                                      table_events[ NUM_PORTS];
+  logic          [               31:0]               table_rdata [ NUM_PORTS];
+  logic          [      NUM_PORTS-1:0]               enable;
+  logic          [         RATE_W-1:0]               rate        [ NUM_PORTS];
+  logic          [     NUM_EGRESS-1:0][WEIGHT_W-1:0] weight      [ NUM_PORTS];
+  logic          [               31:0]               min_lead    [ NUM_PORTS];
+  logic          [       LENGTH_W-1:0]               min_slot    [ NUM_PORTS];
+  logic          [          REM_W-1:0]               window      [ NUM_PORTS];
+  ahead_t                                            ahead       [ NUM_PORTS];
+  ingress_slot_t                                     ingress_slot[ NUM_PORTS];
+  sched_report_t                                     report      [ NUM_PORTS];
+  sched_cfg_t                                        cfg         [ NUM_PORTS];
+
+  for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_port
+    assign report[egress].status = table_status[egress];
+    assign report[egress].events = table_events[egress];
+    assign report[egress].rdata  = table_rdata[egress];
+    assign enable[egress]        = cfg[egress].enable;
+    assign rate[egress]          = cfg[egress].rate;
+    assign weight[egress]        = cfg[egress].weight;
+    assign min_lead[egress]      = cfg[egress].min_lead;
+    assign min_slot[egress]      = cfg[egress].min_slot;
+    assign window[egress]        = cfg[egress].window;
+  end
 
   cps_tas_regs u_regs (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .req_valid   (req_valid),
-      .req_write   (req_write),
-      .req_addr    (req_addr),
-      .req_wdata   (req_wdata),
-      .req_strb    (req_strb),
-      .rsp_rdata   (rsp_rdata),
-      .table_cmd   (table_cmd),
-      .table_status(table_status),
-      .table_events(table_events),
-      .table_rdata (table_rdata),
-      .enable      (enable),
-      .rate        (rate),
-      .weight      (weight),
-      .min_lead    (min_lead),
-      .min_slot    (min_slot),
-      .window      (window),
-      .irq         (irq)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .req_valid(req_valid),
+      .req_write(req_write),
+      .req_addr (req_addr),
+      .req_wdata(req_wdata),
+      .req_strb (req_strb),
+      .rsp_rdata(rsp_rdata),
+      .table_cmd(table_cmd),
+      .report   (report),
+      .cfg      (cfg),
+      .irq      (irq)
   );
 
   cps_tas_cross u_cross (
@@ -153,9 +163,8 @@ module tb;
 
   for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_sched
     cps_tas_sched #(
-        .EGRESS           (egress),
-        .GRANT_TO_PINS    (GRANT_TO_PINS),
-        .EGRESS_WAIT_BEATS(EGRESS_WAIT)
+        .EGRESS       (egress),
+        .GRANT_TO_PINS(GRANT_TO_PINS)
     ) u_sched (
         .clk         (clk),
         .rst_n       (rst_n),
@@ -172,6 +181,10 @@ module tb;
         .table_rdata (table_rdata[egress]),
         .ahead       (ahead[egress]),
         .ingress_slot(ingress_slot),
+        .egress_ahead(backlog[egress]),
+        .stream_late (late_ahead[egress]),
+        .ahead_bytes (ahead_seen[egress]),
+        .window_bytes(window_bytes[egress]),
         .cand_tc     (cand_tc),
         .cand_beats  (cand_beats),
         .cand_stored (cand_stored),
@@ -182,18 +195,23 @@ module tb;
     );
   end
 
+  // EGRESS SCHEDULER WITH ITS ARBITER, run alongside
+  tb_egress u_egress ();
+
   // HISTORY, indexed by cycle
-  u64                            hist_ptp         [HIST];
-  u64                            hist_real_ps     [HIST];
-  u64                            hist_now         [HIST];
-  prot_slot_t                    hist_slot        [HIST] [ NUM_PORTS] [     2];
-  u64                            hist_horizon     [HIST] [ NUM_PORTS];
-  logic          [         15:0] hist_rate        [HIST] [ NUM_PORTS];
-  logic          [         15:0] hist_window      [HIST] [ NUM_PORTS];
-  logic          [NUM_PORTS-1:0] hist_enable      [HIST];
-  logic          [   BUSY_W-1:0] hist_busy        [HIST] [NUM_EGRESS] [NUM_VC];
-  ingress_slot_t                 hist_ingress_slot[HIST] [ NUM_PORTS];
-  ahead_t                        hist_ahead       [HIST] [ NUM_PORTS];
+  u64                                  hist_ptp         [HIST];
+  u64                                  hist_real_ps     [HIST];
+  u64                                  hist_now         [HIST];
+  prot_slot_t                          hist_slot        [HIST] [ NUM_PORTS] [         2];
+  u64                                  hist_horizon     [HIST] [ NUM_PORTS];
+  logic          [               15:0] hist_rate        [HIST] [ NUM_PORTS];
+  logic          [               15:0] hist_window      [HIST] [ NUM_PORTS];
+  logic          [      NUM_PORTS-1:0] hist_enable      [HIST];
+  logic          [         BUSY_W-1:0] hist_busy        [HIST] [NUM_EGRESS] [    NUM_VC];
+  logic          [BACKLOG_BYTES_W-1:0] hist_backlog     [HIST] [ NUM_PORTS];
+  logic                                hist_late        [HIST] [ NUM_PORTS] [NUM_EGRESS] [NUM_VC];
+  ingress_slot_t                       hist_ingress_slot[HIST] [ NUM_PORTS];
+  ahead_t                              hist_ahead       [HIST] [ NUM_PORTS];
 
   function automatic int at(longint back);
     return int'((cycle - back) % HIST);
@@ -616,6 +634,8 @@ module tb;
     bit current[2] = '{1'b0, 1'b0};
     int next_index = 0;
     u64 allow[2];
+    u64 cur_left;
+    u64 late_window;
     bit window_ok[2];
     logic [NAMED_W-1:0] named = ref_e[egress].named_active;
     rslot_t list[$];
@@ -637,6 +657,11 @@ module tb;
     limit[0] = next_valid ? rem_of(seen[next_index].start_ns, base) : rem_of(horizon, base);
     limit[1] = (next_valid && next_index == 0 && seen[1].valid) ? rem_of(seen[1].start_ns, base) :
         rem_of(horizon, base);
+    cur_left = (rem_of(current[1] ? seen[1].end_ns : seen[0].end_ns, base) * u64'(hist_rate[at(2)][egress])) >> 8;
+    if (cur_left > 32767) cur_left = 32767;
+    // A stream holding a TLP that was not stored at its grant may need the whole window
+    late_window = (u64'(hist_window[at(1)][egress]) * u64'(hist_rate[at(1)][egress])) >> 8;
+    if (late_window > 32767) late_window = 32767;
     for (int index = 0; index < 2; index++) begin
       allow[index] = (limit[index] * u64'(hist_rate[at(2)][egress])) >> 8;
       window_ok[index] = limit[index] >= u64'(hist_window[at(2)][egress]);
@@ -656,7 +681,8 @@ module tb;
           bit admit_cur;
           bit admit_next;
           int which;
-          u64 wait_beats;
+          u64 ahead_bytes;
+          bit late;
           u64 need;
           bit fits;
           bit slot_ok;
@@ -671,10 +697,14 @@ module tb;
               (!current[1] || pair_in(seen[1].ingress, seen[1].tc, ingress, tc));
           admit_next = link1 && next_valid && pair_in(seen[next_index].ingress, seen[next_index].tc, ingress, tc);
           which = admit_next ? 1 : 0;
-          wait_beats = u64'(hist_busy[at(1)][ingress][vc]);
+          late = hist_late[at(0)][egress][ingress][vc];
+          ahead_bytes = u64'(hist_busy[at(0)][ingress][vc]) * BEAT_BYTES;
+          if (late && ahead_bytes < late_window) ahead_bytes = late_window;
+          if (ahead_bytes < u64'(hist_backlog[at(0)][egress])) ahead_bytes = u64'(hist_backlog[at(0)][egress]);
+          // An admitted TLP must also reach the link before the covering slot ends
+          admit_cur = admit_cur && ahead_bytes < cur_left;
           cross_ok = 1'b1;
-          if (wait_beats < EGRESS_WAIT) wait_beats = EGRESS_WAIT;
-          need = (beats + wait_beats) * BEAT_BYTES + TLP_OVERHEAD_BYTES;
+          need = beats * BEAT_BYTES + ahead_bytes + TLP_OVERHEAD_BYTES;
           fits = need <= allow[which] && (stored || window_ok[which]);
           slot_ok = cur_valid ? admit_cur : !named_pair;
           if (link1 && ingress < NUM_PORTS) begin
@@ -710,7 +740,7 @@ module tb;
               u64 slot_start_ps;
               u64 slot_stop_ps;
               admitted = link1 && pair_in(list[item].ingress, list[item].tc, ingress, tc);
-              bytes = (beats + wait_beats) * BEAT_BYTES + TLP_OVERHEAD_BYTES;
+              bytes = need;
               slot_start_ps = list[item].start * 1000;
               slot_stop_ps = list[item].stop * 1000;
               if (admitted) begin
@@ -777,19 +807,12 @@ module tb;
       hist_ingress_slot[slot_index][egress] = ingress_slot[egress];
     end
     hist_busy[slot_index] = stream_busy;
+    hist_backlog[slot_index] = backlog;
+    hist_late[slot_index] = late_ahead;
 
     if (!rst_n) begin
       reset_reference();
     end else begin
-      // READ DATA of the previous cycle's access
-      if (expect_valid) begin
-        reads_checked++;
-        if (rsp_rdata !== expect_rdata) begin
-          fail($sformatf("read data %h, expected %h", rsp_rdata, expect_rdata));
-        end
-      end
-      expect_valid = 1'b0;
-
       // STATE
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
         if (table_status[egress].pending !== ref_e[egress].pending
@@ -844,6 +867,15 @@ module tb;
         end
         access (req_write, int'(req_addr), req_wdata, req_strb, hist_now[at(1)]);
       end
+
+      // READ DATA, in the cycle of the access
+      if (expect_valid) begin
+        reads_checked++;
+        if (rsp_rdata !== expect_rdata) begin
+          fail($sformatf("read data %h, expected %h", rsp_rdata, expect_rdata));
+        end
+      end
+      expect_valid = 1'b0;
     end
   end
 
@@ -873,10 +905,10 @@ module tb;
     req_write <= 1'b0;
     req_addr  <= addr;
     req_strb  <= '0;
+    @(negedge clk);
+    data = rsp_rdata;
     @(posedge clk);
     idle();
-    @(posedge clk);
-    data = rsp_rdata;
   endtask
 
   // Commit with the start given as a lead after the write time that the design will use
@@ -1097,6 +1129,12 @@ module tb;
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
         stream_busy[ingress][vc] <= ($urandom_range(3) == 0) ? BUSY_W'($urandom_range(40)) : '0;
+        if (ingress < NUM_PORTS && vc == 0) begin
+          backlog[ingress] <= ($urandom_range(2) == 0) ? '0 : BACKLOG_BYTES_W'($urandom_range(1200));
+        end
+        for (int egress = 0; egress < NUM_PORTS; egress++) begin
+          late_ahead[egress][ingress][vc] <= $urandom_range(4) == 0;
+        end
         for (int cls = 0; cls < NUM_CLS; cls++) begin
           cand_tc[ingress][vc][cls]     <= 3'($urandom);
           cand_beats[ingress][vc][cls]  <= BEATS_W'(1 + $urandom_range(MAX_TLP_BEATS - 1));
@@ -1138,6 +1176,8 @@ module tb;
       wait_idle(egress);
     end
     wait_cycles(2000);
+    wait (u_egress.done);
+    errors += u_egress.errors;
 
     $display("tb: %0d cycles, %0d reads, %0d swaps, %0d look-ahead checks, %0d gates (%0d open) checked", cycle,
              reads_checked, swaps_seen, lookahead_checks, gates_checked, gates_open);
