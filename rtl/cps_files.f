@@ -1,6 +1,8 @@
 rtl/common/cps_pkg.sv
 rtl/rx/cps_rx_pkg.sv
 rtl/cfg/cps_cfg_pkg.sv
+rtl/tas/cps_tas_pkg.sv
+rtl/pm/cps_pm_pkg.sv
 rtl/if/cps_accept_if.sv
 rtl/if/cps_cand_if.sv
 rtl/if/cps_credit_if.sv
@@ -14,6 +16,7 @@ rtl/if/cps_stream_if.sv
 rtl/if/cps_voq_if.sv
 rtl/ram/cps_ram_1r1w.sv
 rtl/ram/cps_ram_1rw.sv
+rtl/common/cps_clock_gate.sv
 rtl/rx/cps_rx_decode.sv
 rtl/rx/cps_rx_route.sv
 rtl/rx/cps_rx_credit.sv
@@ -42,5 +45,9 @@ rtl/cfg/cps_cfg_vendor.sv
 rtl/cfg/cps_cfg_sink.sv
 rtl/cfg/cps_cfg_source.sv
 rtl/cfg/cps_cfg.sv
+rtl/pm/cps_pm_regs.sv
+rtl/pm/cps_pm_slot.sv
+rtl/pm/cps_pm_activity.sv
+rtl/pm/cps_pm.sv
 rtl/top/cps_rst.sv
 rtl/top/cps_top.sv

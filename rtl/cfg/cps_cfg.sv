@@ -40,7 +40,12 @@ module cps_cfg
     cps_credit_if.owner lsink_crd,
     cps_cand_if.src     lcand,
     cps_accept_if.src   lacc,
-    cps_stream_if.src   lstrm       [   NUM_VC]
+    cps_stream_if.src   lstrm       [   NUM_VC],
+
+    // POWER MANAGEMENT REGISTERS
+    output logic               pm_acc_valid,
+    output reg_access_t        pm_acc,
+    input  logic        [31:0] pm_rdata
 );
 
   // The port state is read from link_state, and APB protection is not checked. The local sink
@@ -260,9 +265,13 @@ module cps_cfg
       .fault     (fault)
   );
 
+  // POWER MANAGEMENT REGISTERS, outside this unit
+  assign pm_acc_valid = acc_valid;
+  assign pm_acc       = acc;
+
   // READ DATA, only the addressed function drives it
   always_comb begin
-    acc_rdata = vendor_rdata;
+    acc_rdata = vendor_rdata | pm_rdata;
     for (int port = 0; port < NUM_PORTS; port++) begin
       acc_rdata = acc_rdata | func_rdata[port];
     end

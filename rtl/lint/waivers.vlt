@@ -5,9 +5,11 @@ lint_off -rule SYMRSVDWORD -file "*rtl/if/*.sv" -match "*abort*"
 
 // Read by the schedule and power management, which are not in the build yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cps_top.sv" -match "*'ptp_time_ns'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cps_top.sv" -match "*'l1_ack'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cps_cand_if.sv" -match "*'stored'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/common/cps_pkg.sv" -match "*'SLOT_IDX_W'*"
 
 // The arbiter counts its weights in grants, so no unit reads the answer yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cps_grant_if.sv" -match "*'gnt_acc'*"
+
+// Power management takes only the slot type from the scheduler's package
+lint_off -rule UNUSEDPARAM -file "*rtl/tas/cps_tas_pkg.sv"

@@ -138,12 +138,22 @@ module cps_top
   cps_credit_if credit[NUM_EGRESS] ();
   cps_hdr_if ur_request[NUM_PORTS] ();
 
+  // SLICE CLOCKS
+  logic [NUM_PORTS-1:0] rx_clock_en;
+  logic [NUM_PORTS-1:0] rx_clk;
+
   // PORT SLICES
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
+    cps_clock_gate u_rx_clock_gate (
+        .clk      (clk),
+        .enable   (rx_clock_en[port]),
+        .gated_clk(rx_clk[port])
+    );
+
     cps_rx #(
         .PORT(port)
     ) u_rx (
-        .clk        (clk),
+        .clk        (rx_clk[port]),
         .rst_n      (slice_rst_n[port]),
         .rx_valid   (rx_valid[port]),
         .rx_ready   (rx_ready[port]),
@@ -245,6 +255,10 @@ module cps_top
   );
 
   // CONFIGURATION, LOCAL SINK AND SOURCE
+  logic                            pm_acc_valid;
+  cps_cfg_pkg::reg_access_t        pm_acc;
+  logic                     [31:0] pm_rdata;
+
   cps_cfg u_cfg (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -272,11 +286,61 @@ module cps_top
       .lsink_crd    (credit[LOCAL_PORT]),
       .lcand        (cand[LOCAL_PORT]),
       .lacc         (accept[LOCAL_PORT]),
-      .lstrm        (stream[LOCAL_PORT*NUM_VC+:NUM_VC])
+      .lstrm        (stream[LOCAL_PORT*NUM_VC+:NUM_VC]),
+      .pm_acc_valid (pm_acc_valid),
+      .pm_acc       (pm_acc),
+      .pm_rdata     (pm_rdata)
   );
 
   // POWER
-  // Link power management is not built yet, so no port requests L1.
-  assign l1_req = '0;
+  logic                    [NUM_PORTS-1:0]                            pm_busy;
+  logic                    [NUM_PORTS-1:0]                            pm_rx_wake;
+  logic                    [NUM_PORTS-1:0]                            pm_d3hot;
+  cps_tas_pkg::prot_slot_t                                            pm_slot        [NUM_PORTS];
+  logic                    [NUM_PORTS-1:0][cps_tas_pkg::BITMAP_W-1:0] pm_table_names;
+
+  cps_pm_activity u_pm_activity (
+      .rx_valid(rx_valid),
+      .tx_valid(tx_valid),
+      .ing     (ingress),
+      .voq     (voq),
+      .strm    (stream[0+:NUM_PORTS*NUM_VC]),
+      .lcand   (cand[LOCAL_PORT]),
+      .gnt     (grant[0+:NUM_PORTS]),
+      .egr     (egress[0+:NUM_PORTS]),
+      .busy    (pm_busy),
+      .rx_wake (pm_rx_wake)
+  );
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_power
+    assign pm_d3hot[port] = route.bridge[port].d3hot;
+  end
+
+  // The schedulers do not yet give their look-ahead, so no slot refuses L1.
+  // Every port counts as named, so that refusal stays early once they do.
+  for (genvar egr = 0; egr < NUM_PORTS; egr++) begin : g_power_slot
+    assign pm_slot[egr] = '0;
+  end
+
+  assign pm_table_names = '1;
+
+  cps_pm u_pm (
+      .clk        (clk),
+      .rst_n      (pcie_rst_n),
+      .port_up    (slice_rst_n),
+      .link_state (link_state),
+      .d3hot      (pm_d3hot),
+      .busy       (pm_busy),
+      .rx_wake    (pm_rx_wake),
+      .ptp_time_ns(ptp_time_ns),
+      .prot_slot  (pm_slot),
+      .table_names(pm_table_names),
+      .acc_valid  (pm_acc_valid),
+      .acc        (pm_acc),
+      .rdata      (pm_rdata),
+      .l1_req     (l1_req),
+      .l1_ack     (l1_ack),
+      .rx_clock_en(rx_clock_en)
+  );
 
 endmodule

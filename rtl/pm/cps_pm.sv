@@ -1,0 +1,152 @@
+// Link power management: idle timers, L1 requests and receive clock enables.
+module cps_pm
+  import cps_pkg::*;
+  import cps_cfg_pkg::*;
+  import cps_pm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // PORT STATE
+    input logic [NUM_PORTS-1:0]      port_up,
+    input logic [NUM_PORTS-1:0][1:0] link_state,
+    input logic [NUM_PORTS-1:0]      d3hot,
+    input logic [NUM_PORTS-1:0]      busy,        // traffic for the port in either direction
+    input logic [NUM_PORTS-1:0]      rx_wake,     // a beat arrives or credits come back
+
+    // SCHEDULE
+    input logic                    [         63:0]                            ptp_time_ns,
+    input cps_tas_pkg::prot_slot_t                                            prot_slot  [NUM_PORTS],
+    input logic                    [NUM_PORTS-1:0][cps_tas_pkg::BITMAP_W-1:0] table_names,
+
+    // REGISTER ACCESS
+    input  logic               acc_valid,
+    input  reg_access_t        acc,
+    output logic        [31:0] rdata,
+
+    // LINK POWER
+    output logic [NUM_PORTS-1:0] l1_req,
+    input  logic [NUM_PORTS-1:0] l1_ack,
+    output logic [NUM_PORTS-1:0] rx_clock_en
+);
+
+  // REGISTERS
+  logic [NUM_PORTS-1:0] l1_enable;
+  logic [   IDLE_W-1:0] idle_time;
+  logic [ WINDOW_W-1:0] l1_window;
+  logic [NUM_PORTS-1:0] refuse;
+  logic [NUM_PORTS-1:0] idle;
+  logic [NUM_PORTS-1:0] l1_req_q;
+
+  cps_pm_regs u_regs (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .acc_valid(acc_valid),
+      .acc      (acc),
+      .rdata    (rdata),
+      .l1_req   (l1_req_q),
+      .l1_ack   (l1_ack),
+      .refused  (refuse),
+      .idle     (idle),
+      .l1_enable(l1_enable),
+      .idle_time(idle_time),
+      .l1_window(l1_window)
+  );
+
+  // PROTECTED SLOTS
+  cps_pm_slot u_slot (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .ptp_time_ns(ptp_time_ns),
+      .l1_window  (l1_window),
+      .prot_slot  (prot_slot),
+      .table_names(table_names),
+      .refuse     (refuse)
+  );
+
+  // ACTIVITY
+  logic [NUM_PORTS-1:0] busy_q;
+  logic                 downstream_asleep_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      busy_q              <= '1;
+      downstream_asleep_q <= 1'b0;
+    end else begin
+      busy_q              <= busy;
+      downstream_asleep_q <= 1'b1;
+      for (int port = 1; port < NUM_PORTS; port++) begin
+        if (link_state[port] != LINK_L1 && link_state[port] != LINK_DOWN) downstream_asleep_q <= 1'b0;
+      end
+    end
+  end
+
+  // IDLE TIMERS
+  logic [NUM_PORTS-1:0][IDLE_W-1:0] idle_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      idle_count_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (busy_q[port] || !port_up[port]) begin
+          idle_count_q[port] <= '0;
+        end else if (idle_count_q[port] != '1) begin
+          idle_count_q[port] <= idle_count_q[port] + IDLE_W'(1);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      idle[port] = idle_count_q[port] >= idle_time;
+    end
+  end
+
+  // L1 REQUESTS
+  logic [NUM_PORTS-1:0] want;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      want[port] = port_up[port] && !busy_q[port] && !refuse[port] && ((l1_enable[port] && idle[port]) || d3hot[port]);
+    end
+    want[0] = want[0] && downstream_asleep_q;
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      l1_req_q <= '0;
+    end else begin
+      l1_req_q <= want;
+    end
+  end
+
+  assign l1_req = l1_req_q;
+
+  // RECEIVE CLOCK ENABLES
+  logic [NUM_PORTS-1:0][WAKE_W-1:0] wake_count_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      wake_count_q <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (rx_wake[port] || !port_up[port]) begin
+          wake_count_q[port] <= WAKE_W'(WAKE_CYCLES);
+        end else if (wake_count_q[port] != '0) begin
+          wake_count_q[port] <= wake_count_q[port] - WAKE_W'(1);
+        end
+      end
+    end
+  end
+
+  // The enable follows rx_valid in the same cycle, because the slice takes
+  // a beat in every cycle and has no time to wake.
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      rx_clock_en[port] = rx_wake[port] || !port_up[port] || wake_count_q[port] != '0;
+    end
+  end
+
+endmodule
