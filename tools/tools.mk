@@ -11,5 +11,6 @@ SIM_UNIT_FLAGS = --timescale 1ns/1ps
 SIM_RANDOM_INIT = --two-state=random:$(SEED) --two-state-module cps_top
 
 # SYNTHESIS LINT
+# The clock gate wrapper holds the design's only latch and stays a black box.
 # $(call elab_lint,TOP,FILELIST,MACRO MODELS,DEFINES)
-elab_lint = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix --ours ,$(3)) $(4) -f $(2)
+elab_lint = gatesyn lint --top $(1) --rules chip --no-latches --blackbox cps_clock_gate $(addprefix --ours ,$(3)) $(4) -f $(2)
