@@ -29,9 +29,11 @@ module cps_pm_slot
   // HORIZON
   logic [63:0] horizon_q;
 
+  // Every register of this pipeline resets to refusal, so L1 is refused
+  // until the pipeline holds a real comparison.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      horizon_q <= '0;
+      horizon_q <= '1;
     end else begin
       horizon_q <= ptp_time_ns + 64'(l1_window) + 64'(SLOT_MARGIN_NS);
     end
@@ -43,8 +45,8 @@ module cps_pm_slot
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      near_q  <= '0;
-      names_q <= '0;
+      near_q  <= '1;
+      names_q <= '1;
     end else begin
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
         near_q[egress]  <= prot_slot[egress].valid && prot_slot[egress].start_ns <= horizon_q;
@@ -70,7 +72,7 @@ module cps_pm_slot
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      refuse_q <= '0;
+      refuse_q <= '1;
     end else begin
       refuse_q <= refuse_next;
     end

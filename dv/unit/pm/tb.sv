@@ -1,0 +1,716 @@
+// Unit testbench of power management: idle timers, refusal near protected slots, upstream rule, D3hot and resets.
+module tb_pm;
+  import cps_pkg::*;
+  import cps_cfg_pkg::*;
+
+  typedef longint unsigned u64;
+
+  // Figures of the specification, kept apart from the design's package
+  localparam int HIST = 64;
+  localparam int MARGIN_NS = 16;
+  localparam int WAKE_HOLD = 8;
+  localparam int IDLE_RESET = 4096;
+  localparam int WINDOW_RESET = 6000;
+  localparam logic [31:0] HDR_VALUE = 32'h0001_000B;
+  localparam logic [31:0] ID_VALUE = 32'h0180_0002;
+  localparam logic [9:0] ADDR_HDR = 10'h080;
+  localparam logic [9:0] ADDR_ID = 10'h081;
+  localparam logic [9:0] ADDR_ENABLE = 10'h082;
+  localparam logic [9:0] ADDR_IDLE = 10'h083;
+  localparam logic [9:0] ADDR_WINDOW = 10'h084;
+  localparam logic [9:0] ADDR_STATUS = 10'h085;
+
+  // KNOBS AND COUNTS
+  int seed;
+  int random_cycles;
+  bit trace;
+  int errors;
+  longint cycle;
+  bit checking;
+  int requests_seen;
+  int refusals_seen;
+  int upstream_seen;
+  int d3hot_seen;
+  int reads_checked;
+  int gated_edges;
+
+  // CLOCK AND RESET
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #1 clk = ~clk;
+
+  // DESIGN UNDER TEST
+  logic                    [NUM_PORTS-1:0]                            port_up;
+  logic                    [NUM_PORTS-1:0][                      1:0] link_state;
+  logic                    [NUM_PORTS-1:0]                            d3hot;
+  logic                    [NUM_PORTS-1:0]                            busy;
+  logic                    [NUM_PORTS-1:0]                            rx_wake;
+  logic                    [         63:0]                            ptp_time_ns;
+  cps_tas_pkg::prot_slot_t                                            prot_slot   [NUM_PORTS];
+  logic                    [NUM_PORTS-1:0][cps_tas_pkg::BITMAP_W-1:0] table_names;
+  logic                                                               acc_valid;
+  reg_access_t                                                        acc;
+  logic                    [         31:0]                            rdata;
+  logic                    [NUM_PORTS-1:0]                            l1_req;
+  logic                    [NUM_PORTS-1:0]                            l1_ack;
+  logic                    [NUM_PORTS-1:0]                            rx_clock_en;
+
+  cps_pm u_dut (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .port_up    (port_up),
+      .link_state (link_state),
+      .d3hot      (d3hot),
+      .busy       (busy),
+      .rx_wake    (rx_wake),
+      .ptp_time_ns(ptp_time_ns),
+      .prot_slot  (prot_slot),
+      .table_names(table_names),
+      .acc_valid  (acc_valid),
+      .acc        (acc),
+      .rdata      (rdata),
+      .l1_req     (l1_req),
+      .l1_ack     (l1_ack),
+      .rx_clock_en(rx_clock_en)
+  );
+
+  // REFERENCE STATE
+  // Inputs of one cycle as driven, with the register values in force and the
+  // last busy and down cycles of each port up to that cycle.
+  typedef struct {
+    bit                        rst;
+    logic [NUM_PORTS-1:0]      port_up;
+    logic [NUM_PORTS-1:0]      busy;
+    logic [NUM_PORTS-1:0]      rx_wake;
+    logic [NUM_PORTS-1:0]      d3hot;
+    logic [NUM_PORTS-1:0][1:0] link_state;
+    logic [NUM_PORTS-1:0]      enable;
+    longint                    idle_time;
+    longint                    window;
+    u64                        ptp;
+    bit                        slot_valid[NUM_PORTS];
+    u64                        slot_start[NUM_PORTS];
+    logic [7:0]                names     [NUM_PORTS];
+    longint                    last_busy [NUM_PORTS];
+    longint                    last_down [NUM_PORTS];
+  } record_t;
+
+  record_t hist[HIST];
+  longint last_busy[NUM_PORTS];
+  longint last_down[NUM_PORTS];
+  longint last_wake[NUM_PORTS];
+
+  // Registers as the testbench wrote them, in force from the cycle after the write
+  logic [NUM_PORTS-1:0] reg_enable;
+  longint reg_idle;
+  longint reg_window;
+  bit write_pending;
+  reg_access_t write_access;
+
+  function automatic record_t at(input longint n);
+    return hist[n%HIST];
+  endfunction
+
+  // Refusal in force in cycle m: slots of cycle m-2 against the time of cycle
+  // m-3. A reset in these cycles refuses, and one in cycle m-3 makes every
+  // valid slot near.
+  function automatic bit ref_refuse(input int port, input longint m);
+    record_t slots;
+    record_t timing;
+    u64 horizon;
+    if (at(m - 1).rst || at(m - 2).rst) return 1'b1;
+    slots   = at(m - 2);
+    timing  = at(m - 3);
+    horizon = timing.rst ? '1 : timing.ptp + u64'(timing.window) + u64'(MARGIN_NS);
+    for (int egress = 0; egress < NUM_PORTS; egress++) begin
+      if (slots.slot_valid[egress] && slots.slot_start[egress] <= horizon && (egress == port || slots.names[egress][port]))
+        return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  // Idle in cycle m: T quiet cycles counted from two cycles after the last busy
+  // cycle and one cycle after the last cycle with the port down.
+  function automatic bit ref_idle(input int port, input longint m, input longint idle_time);
+    longint from;
+    from = at(m - 2).last_busy[port] + 2;
+    if (at(m - 1).last_down[port] + 1 > from) from = at(m - 1).last_down[port] + 1;
+    return m - from >= idle_time;
+  endfunction
+
+  function automatic bit ref_request(input int port, input longint n);
+    record_t last;
+    bit aspm;
+    bit sleep;
+    last = at(n - 1);
+    if (last.rst || !last.port_up[port]) return 1'b0;
+    aspm  = last.enable[port] && ref_idle(port, n - 1, last.idle_time);
+    sleep = last.d3hot[port];
+    if (!(aspm || sleep) || at(n - 2).busy[port] || at(n - 2).rst) return 1'b0;
+    if (ref_refuse(port, n - 1)) return 1'b0;
+    if (port == 0) begin
+      if (at(n - 2).rst) return 1'b0;
+      for (int other = 1; other < NUM_PORTS; other++) begin
+        if (at(n - 2).link_state[other] != LINK_L1 && at(n - 2).link_state[other] != LINK_DOWN) return 1'b0;
+      end
+    end
+    return 1'b1;
+  endfunction
+
+  function automatic bit ref_clock_enable(input int port, input longint n);
+    return rx_wake[port] || !port_up[port] || last_wake[port] >= n - WAKE_HOLD;
+  endfunction
+
+  function automatic logic [31:0] ref_read(input reg_access_t access, input longint n);
+    logic [31:0] value;
+    if (access.func != '0) return '0;
+    case (access.addr)
+      ADDR_HDR:    return HDR_VALUE;
+      ADDR_ID:     return ID_VALUE;
+      ADDR_ENABLE: return 32'(reg_enable);
+      ADDR_IDLE:   return 32'(reg_idle);
+      ADDR_WINDOW: return 32'(reg_window);
+      ADDR_STATUS: begin
+        value = '0;
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          value[port]      = ref_request(port, n);
+          value[8+port]    = l1_ack[port];
+          value[16+port]   = ref_refuse(port, n);
+          value[24+port]   = ref_idle(port, n, reg_idle);
+        end
+        return value;
+      end
+      default:     return '0;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] strobe_bits(input logic [3:0] strb);
+    return {{8{strb[3]}}, {8{strb[2]}}, {8{strb[1]}}, {8{strb[0]}}};
+  endfunction
+
+  // A write of cycle n-1 or a reset in it takes effect in cycle n
+  function automatic void apply_registers(input longint n);
+    logic [31:0] mask;
+    if (at(n - 1).rst) begin
+      reg_enable = '0;
+      reg_idle   = IDLE_RESET;
+      reg_window = WINDOW_RESET;
+    end else if (write_pending && write_access.func == '0) begin
+      mask = strobe_bits(write_access.strb);
+      case (write_access.addr)
+        ADDR_ENABLE: if (write_access.strb[0]) reg_enable = write_access.wdata[NUM_PORTS-1:0];
+        ADDR_IDLE:   reg_idle = longint'(((32'(reg_idle) & ~mask) | (write_access.wdata & mask)) & 32'h000F_FFFF);
+        ADDR_WINDOW: reg_window = longint'(((32'(reg_window) & ~mask) | (write_access.wdata & mask)) & 32'h0000_FFFF);
+        default:     ;
+      endcase
+    end
+    write_pending = 1'b0;
+  endfunction
+
+  function automatic void record(input longint n);
+    record_t entry;
+    entry.rst        = !rst_n;
+    entry.port_up    = port_up;
+    entry.busy       = busy;
+    entry.rx_wake    = rx_wake;
+    entry.d3hot      = d3hot;
+    entry.link_state = link_state;
+    entry.enable     = reg_enable;
+    entry.idle_time  = reg_idle;
+    entry.window     = reg_window;
+    entry.ptp        = ptp_time_ns;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!rst_n || busy[port]) last_busy[port] = n;
+      if (!rst_n || !port_up[port]) last_down[port] = n;
+      if (!rst_n) last_wake[port] = -100;
+      else if (rx_wake[port] || !port_up[port]) last_wake[port] = n;
+      entry.slot_valid[port] = prot_slot[port].valid;
+      entry.slot_start[port] = prot_slot[port].start_ns;
+      entry.names[port]      = table_names[port] | prot_slot[port].ingress;
+      entry.last_busy[port]  = last_busy[port];
+      entry.last_down[port]  = last_down[port];
+    end
+    hist[n%HIST] = entry;
+    if (acc_valid && acc.write && !entry.rst) begin
+      write_pending = 1'b1;
+      write_access  = acc;
+    end
+  endfunction
+
+  function automatic void fail(input string message);
+    errors++;
+    if (errors <= 20) $display("[%0d] ERROR %s", cycle, message);
+  endfunction
+
+  // LINK PARTNERS
+  // Each partner enters L1 on a request when allowed, and leaves it through a
+  // short recovery as soon as the request drops.
+  bit partner_accept[NUM_PORTS];
+  bit partner_down[NUM_PORTS];
+  int recovery_left[NUM_PORTS];
+
+  function automatic void step_partners();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (partner_down[port]) begin
+        link_state[port] = LINK_DOWN;
+      end else begin
+        case (link_state[port])
+          LINK_DOWN: link_state[port] = LINK_L0;
+          LINK_L0: if (l1_req[port] && partner_accept[port]) link_state[port] = LINK_L1;
+          LINK_L1: begin
+            if (!l1_req[port]) begin
+              link_state[port] = LINK_RECOVERY;
+              recovery_left[port] = 3;
+            end
+          end
+          default: begin
+            recovery_left[port]--;
+            if (recovery_left[port] <= 0) link_state[port] = LINK_L0;
+          end
+        endcase
+      end
+      l1_ack[port] = link_state[port] == LINK_L1;
+      port_up[port] = link_state[port] != LINK_DOWN;
+    end
+  endfunction
+
+  // CYCLE
+  // Inputs change at the falling edge. The outputs of the cycle are checked
+  // once the new inputs have settled, against the history of earlier cycles.
+  logic [NUM_PORTS-1:0] next_busy;
+  logic [NUM_PORTS-1:0] next_wake;
+  logic [NUM_PORTS-1:0] next_d3hot;
+  logic next_rst_n;
+  cps_tas_pkg::prot_slot_t next_slot[NUM_PORTS];
+  logic [NUM_PORTS-1:0][cps_tas_pkg::BITMAP_W-1:0] next_names;
+  int ptp_step;
+  bit next_read;
+  bit next_write;
+  reg_access_t next_access;
+  logic [NUM_PORTS-1:0] last_req;
+
+  task automatic tick();
+    @(negedge clk);
+    cycle++;
+    apply_registers(cycle);
+    step_partners();
+    rst_n       = next_rst_n;
+    prot_slot   = next_slot;
+    table_names = next_names;
+    busy        = next_busy;
+    rx_wake     = next_wake;
+    d3hot       = next_d3hot;
+    ptp_time_ns = ptp_time_ns + 64'(ptp_step);
+    acc_valid   = next_read || next_write;
+    acc         = next_access;
+    acc.write   = next_write;
+    next_read   = 1'b0;
+    next_write  = 1'b0;
+    #0.25;
+    if (checking) begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (l1_req[port] !== ref_request(port, cycle)) begin
+          fail($sformatf("port %0d l1_req %b, expected %b", port, l1_req[port], ref_request(port, cycle)));
+        end
+        if (rx_clock_en[port] !== ref_clock_enable(port, cycle)) begin
+          fail($sformatf("port %0d rx_clock_en %b, expected %b", port, rx_clock_en[port], ref_clock_enable(port, cycle)));
+        end
+        if (l1_req[port] && !last_req[port]) begin
+          requests_seen++;
+          if (port == 0) upstream_seen++;
+          if (d3hot[port] && !at(cycle - 1).enable[port]) d3hot_seen++;
+        end
+        if (!l1_req[port] && last_req[port] && ref_refuse(port, cycle - 1)) refusals_seen++;
+      end
+      if (acc_valid && !acc.write) begin
+        reads_checked++;
+        if (rdata !== ref_read(acc, cycle)) begin
+          fail($sformatf("read of 0x%03h gave %08h, expected %08h", acc.addr, rdata, ref_read(acc, cycle)));
+        end
+      end
+    end
+    last_req = l1_req;
+    record(cycle);
+    if (trace) $display("[%0d] busy %b up %b link %p req %b en %b", cycle, busy, port_up, link_state, l1_req, rx_clock_en);
+  endtask
+
+  task automatic wait_cycles(input int count);
+    repeat (count) tick();
+  endtask
+
+  task automatic reg_write(input logic [9:0] addr, input logic [31:0] value, input logic [3:0] strb);
+    next_access       = '0;
+    next_access.addr  = addr;
+    next_access.wdata = value;
+    next_access.strb  = strb;
+    next_access.apb   = 1'b1;
+    next_write        = 1'b1;
+    tick();
+  endtask
+
+  task automatic reg_read(input logic [9:0] addr, output logic [31:0] value);
+    next_access      = '0;
+    next_access.addr = addr;
+    next_read        = 1'b1;
+    tick();
+    value = rdata;
+  endtask
+
+  task automatic set_slot(input int egress, input bit valid, input u64 start, input logic [7:0] ingress);
+    next_slot[egress].valid    = valid;
+    next_slot[egress].start_ns = start;
+    next_slot[egress].end_ns   = start + 64'd500;
+    next_slot[egress].ingress  = ingress;
+    next_slot[egress].tc       = 8'h80;
+  endtask
+
+  task automatic quiet_inputs();
+    next_busy  = '0;
+    next_wake  = '0;
+    next_d3hot = '0;
+    ptp_step   = 2;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      set_slot(port, 1'b0, 64'd0, 8'h00);
+      partner_accept[port] = 1'b1;
+      partner_down[port]   = 1'b0;
+    end
+    next_names = '0;
+  endtask
+
+  task automatic core_reset(input int length);
+    next_rst_n = 1'b0;
+    wait_cycles(length);
+    next_rst_n = 1'b1;
+  endtask
+
+  // Cycle of the first rise of a port's request within a limit, or -1
+  task automatic first_rise(input int port, input int limit, output longint when);
+    when = -1;
+    for (int step = 0; step < limit && when < 0; step++) begin
+      tick();
+      if (l1_req[port]) when = cycle;
+    end
+  endtask
+
+  function automatic void expect_equal(input string what, input longint seen, input longint wanted);
+    if (seen != wanted) fail($sformatf("%s: %0d, expected %0d", what, seen, wanted));
+  endfunction
+
+  // DIRECTED TESTS
+  task automatic test_reset_values();
+    logic [31:0] value;
+    reg_read(ADDR_HDR, value);
+    expect_equal("header", value, HDR_VALUE);
+    reg_read(ADDR_ID, value);
+    expect_equal("capability ID", value, ID_VALUE);
+    reg_read(ADDR_ENABLE, value);
+    expect_equal("L1 enable after reset", value, 0);
+    reg_read(ADDR_IDLE, value);
+    expect_equal("idle time after reset", value, IDLE_RESET);
+    reg_read(ADDR_WINDOW, value);
+    expect_equal("L1 window after reset", value, WINDOW_RESET);
+    wait_cycles(IDLE_RESET + 20);
+    expect_equal("requests with L1 disabled", longint'(l1_req), 0);
+  endtask
+
+  // The request rises idle time plus three cycles after the last busy cycle
+  // and falls two cycles after a busy cycle.
+  task automatic test_idle_timing();
+    longint busy_cycle;
+    longint rise;
+    reg_write(ADDR_IDLE, 32'd20, 4'hF);
+    reg_write(ADDR_ENABLE, 32'h2, 4'h1);
+    next_busy[1] = 1'b1;
+    tick();
+    busy_cycle = cycle + 1;
+    tick();
+    next_busy[1] = 1'b0;
+    first_rise(1, 100, rise);
+    expect_equal("idle rise", rise, busy_cycle + 3 + 20);
+    wait_cycles(5);
+    next_busy[1] = 1'b1;
+    tick();
+    next_busy[1] = 1'b0;
+    busy_cycle = cycle;
+    tick();
+    expect_equal("request one cycle after busy", l1_req[1], 1);
+    tick();
+    expect_equal("request two cycles after busy", l1_req[1], 0);
+    first_rise(1, 100, rise);
+    expect_equal("second idle rise", rise, busy_cycle + 3 + 20);
+    reg_write(ADDR_ENABLE, 32'h0, 4'h1);
+    wait_cycles(4);
+  endtask
+
+  // A slot on egress 2 naming ingress 1: ports 1 and 2 are refused from four
+  // cycles after the time plus window plus margin reaches the start, port 3 is not.
+  task automatic test_refusal();
+    u64 start;
+    longint reached;
+    longint rise;
+    int other;
+    other = NUM_PORTS - 1;
+    reg_write(ADDR_IDLE, 32'd4, 4'hF);
+    reg_write(ADDR_WINDOW, 32'd1000, 4'h3);
+    reg_write(ADDR_ENABLE, 32'(NUM_PORTS'(4'b1110)) | (32'h1 << other), 4'h1);
+    wait_cycles(12);
+    expect_equal("port 1 before the slot", l1_req[1], 1);
+    expect_equal("port 2 before the slot", l1_req[2], 1);
+    start = ptp_time_ns + 64'd1400;
+    set_slot(2, 1'b1, start, 8'h02);
+    reached = -1;
+    for (int step = 0; step < 400; step++) begin
+      tick();
+      if (reached < 0 && ptp_time_ns + 64'd1000 + 64'(MARGIN_NS) >= start) reached = cycle;
+      if (reached >= 0 && cycle == reached + 3) begin
+        expect_equal("egress port one cycle before refusal", l1_req[2], 1);
+        expect_equal("named ingress one cycle before refusal", l1_req[1], 1);
+      end
+      if (reached >= 0 && cycle >= reached + 4) begin
+        expect_equal("egress port refused", l1_req[2], 0);
+        expect_equal("named ingress refused", l1_req[1], 0);
+        if (other != 1 && other != 2) expect_equal("unnamed port", l1_req[other], 1);
+      end
+    end
+    if (reached < 0) fail("the window never reached the slot");
+
+    // The table of egress 2 names the last port too
+    next_names[2] = 8'(1 << other);
+    wait_cycles(5);
+    if (other != 1 && other != 2) expect_equal("port named by the table", l1_req[other], 0);
+    next_names[2] = '0;
+
+    // Once the slot has passed, the requests come back after the pipeline
+    set_slot(2, 1'b0, 64'd0, 8'h00);
+    first_rise(2, 20, rise);
+    if (rise < 0) fail("no request after the slot");
+    reg_write(ADDR_ENABLE, 32'h0, 4'h1);
+    wait_cycles(4);
+  endtask
+
+  // The upstream port waits for every downstream link to be in L1 or down
+  task automatic test_upstream();
+    longint rise;
+    int last;
+    last = NUM_PORTS - 1;
+    reg_write(ADDR_IDLE, 32'd8, 4'hF);
+    partner_accept[last] = 1'b0;
+    reg_write(ADDR_ENABLE, 32'(NUM_PORTS'('1)), 4'h1);
+    wait_cycles(40);
+    expect_equal("upstream while a downstream link is in L0", l1_req[0], 0);
+    for (int port = 1; port < last; port++) begin
+      if (link_state[port] != LINK_L1) fail($sformatf("port %0d not in L1", port));
+    end
+    partner_down[last] = 1'b1;
+    first_rise(0, 40, rise);
+    if (rise < 0) fail("upstream never requested L1 after the last port went down");
+    partner_down[last] = 1'b0;
+    partner_accept[last] = 1'b1;
+    wait_cycles(3);
+    expect_equal("upstream after the last port came back", l1_req[0], 0);
+    reg_write(ADDR_ENABLE, 32'h0, 4'h1);
+    wait_cycles(10);
+  endtask
+
+  // D3hot requests L1 with ASPM disabled, three cycles after the last busy cycle
+  task automatic test_d3hot();
+    longint busy_cycle;
+    longint rise;
+    next_busy[2] = 1'b1;
+    next_d3hot[2] = 1'b1;
+    tick();
+    busy_cycle = cycle + 1;
+    tick();
+    next_busy[2] = 1'b0;
+    first_rise(2, 20, rise);
+    expect_equal("D3hot rise", rise, busy_cycle + 3);
+    next_busy[2] = 1'b1;
+    wait_cycles(3);
+    expect_equal("D3hot with traffic", l1_req[2], 0);
+    next_busy[2] = 1'b0;
+    next_d3hot[2] = 1'b0;
+    wait_cycles(6);
+  endtask
+
+  // A port reset and a core reset while in L1
+  task automatic test_reset_in_l1();
+    logic [31:0] value;
+    reg_write(ADDR_IDLE, 32'd6, 4'hF);
+    reg_write(ADDR_ENABLE, 32'h2, 4'h1);
+    wait_cycles(20);
+    if (link_state[1] != LINK_L1) fail("port 1 did not reach L1");
+    partner_down[1] = 1'b1;
+    tick();
+    tick();
+    expect_equal("request of a port whose link went down", l1_req[1], 0);
+    expect_equal("receive clock of a port in reset", rx_clock_en[1], 1);
+    partner_down[1] = 1'b0;
+    wait_cycles(20);
+    if (link_state[1] != LINK_L1) fail("port 1 did not reach L1 again");
+    core_reset(3);
+    expect_equal("requests after a core reset", longint'(l1_req), 0);
+    reg_read(ADDR_ENABLE, value);
+    expect_equal("L1 enable after a core reset", value, 0);
+    reg_read(ADDR_IDLE, value);
+    expect_equal("idle time after a core reset", value, IDLE_RESET);
+    wait_cycles(20);
+    expect_equal("requests after a core reset with L1 disabled", longint'(l1_req), 0);
+  endtask
+
+  // RANDOM PHASE
+  // Traffic in bursts, links that drop, D3hot, slots near the window and
+  // register writes and reads, all checked against the reference every cycle.
+  task automatic random_phase();
+    int phase_left;
+    int busy_pct;
+    phase_left = 0;
+    busy_pct = 10;
+    reg_write(ADDR_IDLE, 32'd10, 4'hF);
+    reg_write(ADDR_WINDOW, 32'd200, 4'h3);
+    for (int step = 0; step < random_cycles; step++) begin
+      if (phase_left <= 0) begin
+        phase_left = $urandom_range(50, 400);
+        busy_pct = ($urandom_range(3) == 0) ? 0 : $urandom_range(1, 8);
+      end
+      phase_left--;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        next_busy[port] = $urandom_range(999) < busy_pct * 10;
+        next_wake[port] = next_busy[port] && $urandom_range(1);
+        if ($urandom_range(999) == 0) next_d3hot[port] = !next_d3hot[port];
+        if ($urandom_range(1999) == 0) partner_down[port] = 1'b1;
+        else if (partner_down[port] && $urandom_range(9) == 0) partner_down[port] = 1'b0;
+        if ($urandom_range(499) == 0) partner_accept[port] = !partner_accept[port];
+        if ($urandom_range(199) == 0) begin
+          set_slot(port, $urandom_range(1), ptp_time_ns + 64'($urandom_range(100, 500)), 8'($urandom));
+        end
+        if ($urandom_range(499) == 0) next_names[port] = ($urandom_range(1) == 0) ? '0 : 8'($urandom);
+      end
+      ptp_step = $urandom_range(1, 3);
+      if ($urandom_range(99) == 0) begin
+        next_access = '0;
+        next_access.func = ($urandom_range(7) == 0) ? 3'($urandom_range(1, 7)) : '0;
+        next_access.addr = 10'(ADDR_HDR + $urandom_range(6));
+        next_access.wdata = $urandom;
+        case (next_access.addr)
+          ADDR_IDLE:   next_access.wdata = $urandom_range(40);
+          ADDR_WINDOW: next_access.wdata = $urandom_range(400);
+          default:     ;
+        endcase
+        next_access.strb = 4'($urandom_range(1, 15));
+        next_access.apb = $urandom_range(1);
+        if ($urandom_range(1) == 0) next_write = 1'b1;
+        else next_read = 1'b1;
+      end
+      if ($urandom_range(4999) == 0) begin
+        core_reset($urandom_range(1, 4));
+        reg_write(ADDR_IDLE, 32'd10, 4'hF);
+        reg_write(ADDR_WINDOW, 32'd200, 4'h3);
+      end else begin
+        tick();
+      end
+    end
+  endtask
+
+  // CLOCK GATE MODEL
+  // A register behind the gate must take the value that a register on the
+  // free clock held before the same edge, and the gated clock never pulses
+  // while the clock is low.
+  logic gate_enable_q;
+  logic [7:0] gate_count_q = '0;
+  logic [7:0] gate_sample_q = '0;
+  logic gated_clk;
+  logic [7:0] gate_expected = '0;
+
+  cps_clock_gate u_gate (
+      .clk      (clk),
+      .enable   (gate_enable_q),
+      .gated_clk(gated_clk)
+  );
+
+  always_ff @(posedge clk) begin
+    gate_enable_q <= 1'($urandom);
+    gate_count_q  <= gate_count_q + 8'd1;
+    if (gate_enable_q) gate_expected <= gate_count_q;
+  end
+
+  always_ff @(posedge gated_clk) begin
+    gate_sample_q <= gate_count_q;
+  end
+
+  always @(posedge gated_clk) begin
+    gated_edges++;
+    if (!clk) fail("gated clock rose while the clock was low");
+  end
+
+  always @(negedge clk) begin
+    if (checking && gate_sample_q !== gate_expected) fail("register behind the clock gate sampled a new value");
+  end
+
+  // RUN
+  initial begin
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("cycles=%d", random_cycles)) random_cycles = 60000;
+    trace = $test$plusargs("trace");
+    void'($urandom(seed));
+    errors = 0;
+    cycle = 0;
+    checking = 1'b0;
+    gated_edges = 0;
+    requests_seen = 0;
+    refusals_seen = 0;
+    upstream_seen = 0;
+    d3hot_seen = 0;
+    reads_checked = 0;
+    rst_n = 1'b0;
+    next_rst_n = 1'b0;
+    reg_enable = '0;
+    reg_idle = IDLE_RESET;
+    reg_window = WINDOW_RESET;
+    ptp_time_ns = 64'h0000_0001_FFFF_F000;
+    acc_valid = 1'b0;
+    acc = '0;
+    next_read = 1'b0;
+    next_write = 1'b0;
+    next_access = '0;
+    write_pending = 1'b0;
+    last_req = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      link_state[port] = LINK_DOWN;
+      l1_ack[port] = 1'b0;
+      port_up[port] = 1'b0;
+      last_busy[port] = 0;
+      last_down[port] = 0;
+      last_wake[port] = -100;
+    end
+    quiet_inputs();
+    busy = '0;
+    rx_wake = '0;
+    d3hot = '0;
+    wait_cycles(HIST);
+    next_rst_n = 1'b1;
+    tick();
+    checking = 1'b1;
+    tick();
+
+    test_reset_values();
+    test_idle_timing();
+    test_refusal();
+    test_upstream();
+    test_d3hot();
+    test_reset_in_l1();
+    quiet_inputs();
+    random_phase();
+
+    $display("tb_pm: %0d cycles, %0d requests (%0d upstream, %0d D3hot), %0d refusals, %0d reads, %0d gated edges",
+             cycle, requests_seen, upstream_seen, d3hot_seen, refusals_seen, reads_checked, gated_edges);
+    if (errors != 0 || requests_seen < 100 || refusals_seen < 10 || upstream_seen == 0 || d3hot_seen == 0 ||
+        gated_edges == 0) begin
+      $error("tb_pm: FAILED with %0d errors", errors);
+    end else begin
+      $display("tb_pm: PASSED");
+    end
+    $finish;
+  end
+
+endmodule
