@@ -15,9 +15,8 @@ module cps_pm
     input logic [NUM_PORTS-1:0]      rx_wake,     // a beat arrives or credits come back
 
     // SCHEDULE
-    input logic                    [         63:0]                            ptp_time_ns,
-    input cps_tas_pkg::prot_slot_t                                            prot_slot  [NUM_PORTS],
-    input logic                    [NUM_PORTS-1:0][cps_tas_pkg::BITMAP_W-1:0] table_names,
+    input logic                    [63:0] ptp_time_ns,
+    input cps_tas_pkg::prot_slot_t        prot_slot  [NUM_PORTS],
 
     // REGISTER ACCESS
     input  logic               acc_valid,
@@ -60,7 +59,6 @@ module cps_pm
       .ptp_time_ns(ptp_time_ns),
       .l1_window  (l1_window),
       .prot_slot  (prot_slot),
-      .table_names(table_names),
       .refuse     (refuse)
   );
 

@@ -4,6 +4,7 @@ module cps_pm_activity
 (
     input logic [NUM_PORTS-1:0] rx_valid,
     input logic [NUM_PORTS-1:0] tx_valid,
+    input logic [NUM_PORTS-1:0] tx_idle,
 
     // Interfaces without a read-only modport are taken whole and only read.
     cps_ingress_if    ing  [       NUM_PORTS],
@@ -70,7 +71,7 @@ module cps_pm_activity
     end
 
     assign egress_held[port] = queued || local_queued || gnt[port].gnt_valid || egr[port].valid || egr[port].acc_valid
-        || tx_valid[port];
+        || tx_valid[port] || !tx_idle[port];
   end
 
   // OUTPUTS

@@ -10,19 +10,16 @@ module cps_pm_slot
     input logic                    [WINDOW_W-1:0] l1_window,
     input cps_tas_pkg::prot_slot_t                prot_slot  [NUM_PORTS],
 
-    // Ports named by any protected slot of each egress's tables
-    input logic [NUM_PORTS-1:0][cps_tas_pkg::BITMAP_W-1:0] table_names,
-
     output logic [NUM_PORTS-1:0] refuse
 );
 
-  // The TC bitmap and the end of a slot do not matter to the link.
-  logic unused_fields;
+  // The TC bitmap does not matter to the link.
+  logic unused_tc;
 
   always_comb begin
-    unused_fields = 1'b0;
+    unused_tc = 1'b0;
     for (int egress = 0; egress < NUM_PORTS; egress++) begin
-      unused_fields = unused_fields ^ (^{prot_slot[egress].tc, prot_slot[egress].end_ns});
+      unused_tc = unused_tc ^ (^prot_slot[egress].tc);
     end
   end
 
@@ -40,6 +37,9 @@ module cps_pm_slot
   end
 
   // NEAR SLOTS PER EGRESS
+  // The look-ahead knows the ingress ports of its slots up to its horizon,
+  // given as the end of the slot. A horizon inside the window may hide a slot
+  // naming any port, so every port then counts as named.
   logic [NUM_PORTS-1:0]                near_q;
   logic [NUM_PORTS-1:0][NUM_PORTS-1:0] names_q;
 
@@ -50,7 +50,8 @@ module cps_pm_slot
     end else begin
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
         near_q[egress]  <= prot_slot[egress].valid && prot_slot[egress].start_ns <= horizon_q;
-        names_q[egress] <= NUM_PORTS'(table_names[egress] | prot_slot[egress].ingress);
+        names_q[egress] <= NUM_PORTS'(prot_slot[egress].ingress);
+        if (prot_slot[egress].end_ns <= horizon_q) names_q[egress] <= '1;
       end
     end
   end

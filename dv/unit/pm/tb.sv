@@ -48,7 +48,6 @@ module tb_pm;
   logic                    [NUM_PORTS-1:0]                            rx_wake;
   logic                    [         63:0]                            ptp_time_ns;
   cps_tas_pkg::prot_slot_t                                            prot_slot   [NUM_PORTS];
-  logic                    [NUM_PORTS-1:0][cps_tas_pkg::BITMAP_W-1:0] table_names;
   logic                                                               acc_valid;
   reg_access_t                                                        acc;
   logic                    [         31:0]                            rdata;
@@ -66,7 +65,6 @@ module tb_pm;
       .rx_wake    (rx_wake),
       .ptp_time_ns(ptp_time_ns),
       .prot_slot  (prot_slot),
-      .table_names(table_names),
       .acc_valid  (acc_valid),
       .acc        (acc),
       .rdata      (rdata),
@@ -91,6 +89,7 @@ module tb_pm;
     u64                        ptp;
     bit                        slot_valid[NUM_PORTS];
     u64                        slot_start[NUM_PORTS];
+    u64                        slot_end  [NUM_PORTS];
     logic [7:0]                names     [NUM_PORTS];
     longint                    last_busy [NUM_PORTS];
     longint                    last_down [NUM_PORTS];
@@ -124,7 +123,8 @@ module tb_pm;
     timing  = at(m - 3);
     horizon = timing.rst ? '1 : timing.ptp + u64'(timing.window) + u64'(MARGIN_NS);
     for (int egress = 0; egress < NUM_PORTS; egress++) begin
-      if (slots.slot_valid[egress] && slots.slot_start[egress] <= horizon && (egress == port || slots.names[egress][port]))
+      if (slots.slot_valid[egress] && slots.slot_start[egress] <= horizon &&
+          (egress == port || slots.names[egress][port] || slots.slot_end[egress] <= horizon))
         return 1'b1;
     end
     return 1'b0;
@@ -227,7 +227,8 @@ module tb_pm;
       else if (rx_wake[port] || !port_up[port]) last_wake[port] = n;
       entry.slot_valid[port] = prot_slot[port].valid;
       entry.slot_start[port] = prot_slot[port].start_ns;
-      entry.names[port]      = table_names[port] | prot_slot[port].ingress;
+      entry.slot_end[port]   = prot_slot[port].end_ns;
+      entry.names[port]      = prot_slot[port].ingress;
       entry.last_busy[port]  = last_busy[port];
       entry.last_down[port]  = last_down[port];
     end
@@ -283,7 +284,6 @@ module tb_pm;
   logic [NUM_PORTS-1:0] next_d3hot;
   logic next_rst_n;
   cps_tas_pkg::prot_slot_t next_slot[NUM_PORTS];
-  logic [NUM_PORTS-1:0][cps_tas_pkg::BITMAP_W-1:0] next_names;
   int ptp_step;
   bit next_read;
   bit next_write;
@@ -297,7 +297,6 @@ module tb_pm;
     step_partners();
     rst_n       = next_rst_n;
     prot_slot   = next_slot;
-    table_names = next_names;
     busy        = next_busy;
     rx_wake     = next_wake;
     d3hot       = next_d3hot;
@@ -357,10 +356,12 @@ module tb_pm;
     value = rdata;
   endtask
 
-  task automatic set_slot(input int egress, input bit valid, input u64 start, input logic [7:0] ingress);
+  // The end stands for the look-ahead's horizon
+  task automatic set_slot(input int egress, input bit valid, input u64 start, input u64 stop,
+                          input logic [7:0] ingress);
     next_slot[egress].valid    = valid;
     next_slot[egress].start_ns = start;
-    next_slot[egress].end_ns   = start + 64'd500;
+    next_slot[egress].end_ns   = stop;
     next_slot[egress].ingress  = ingress;
     next_slot[egress].tc       = 8'h80;
   endtask
@@ -371,11 +372,10 @@ module tb_pm;
     next_d3hot = '0;
     ptp_step   = 2;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      set_slot(port, 1'b0, 64'd0, 8'h00);
+      set_slot(port, 1'b0, 64'd0, 64'd0, 8'h00);
       partner_accept[port] = 1'b1;
       partner_down[port]   = 1'b0;
     end
-    next_names = '0;
   endtask
 
   task automatic core_reset(input int length);
@@ -458,7 +458,7 @@ module tb_pm;
     expect_equal("port 1 before the slot", l1_req[1], 1);
     expect_equal("port 2 before the slot", l1_req[2], 1);
     start = ptp_time_ns + 64'd1400;
-    set_slot(2, 1'b1, start, 8'h02);
+    set_slot(2, 1'b1, start, start + 64'd100_000, 8'h02);
     reached = -1;
     for (int step = 0; step < 400; step++) begin
       tick();
@@ -475,14 +475,15 @@ module tb_pm;
     end
     if (reached < 0) fail("the window never reached the slot");
 
-    // The table of egress 2 names the last port too
-    next_names[2] = 8'(1 << other);
-    wait_cycles(5);
-    if (other != 1 && other != 2) expect_equal("port named by the table", l1_req[other], 0);
-    next_names[2] = '0;
+    // A horizon inside the window may hide a slot naming any port
+    set_slot(2, 1'b1, start, ptp_time_ns + 64'd900, 8'h02);
+    wait_cycles(3);
+    if (other != 1 && other != 2) expect_equal("port before the horizon is seen", l1_req[other], 1);
+    tick();
+    if (other != 1 && other != 2) expect_equal("port with the horizon inside the window", l1_req[other], 0);
 
     // Once the slot has passed, the requests come back after the pipeline
-    set_slot(2, 1'b0, 64'd0, 8'h00);
+    set_slot(2, 1'b0, 64'd0, 64'd0, 8'h00);
     first_rise(2, 20, rise);
     if (rise < 0) fail("no request after the slot");
     reg_write(ADDR_ENABLE, 32'h0, 4'h1);
@@ -564,6 +565,7 @@ module tb_pm;
   task automatic random_phase();
     int phase_left;
     int busy_pct;
+    u64 start;
     phase_left = 0;
     busy_pct = 10;
     reg_write(ADDR_IDLE, 32'd10, 4'hF);
@@ -582,9 +584,9 @@ module tb_pm;
         else if (partner_down[port] && $urandom_range(9) == 0) partner_down[port] = 1'b0;
         if ($urandom_range(499) == 0) partner_accept[port] = !partner_accept[port];
         if ($urandom_range(199) == 0) begin
-          set_slot(port, $urandom_range(1), ptp_time_ns + 64'($urandom_range(100, 500)), 8'($urandom));
+          start = ptp_time_ns + 64'($urandom_range(100, 500));
+          set_slot(port, $urandom_range(1), start, start + 64'($urandom_range(2000)), 8'($urandom));
         end
-        if ($urandom_range(499) == 0) next_names[port] = ($urandom_range(1) == 0) ? '0 : 8'($urandom);
       end
       ptp_step = $urandom_range(1, 3);
       if ($urandom_range(99) == 0) begin
