@@ -87,7 +87,7 @@ First review
      - high
      - L1 is refused or left when such a slot starts within entry plus exit
        time.
-     - not built yet: power management
+     - unit test ``pm``; top-level test planned
    * - DR10
      - A commit whose start is a few nanoseconds after the write opens a
        protected slot behind a long VC0 write already started.

@@ -358,6 +358,56 @@ reset, taken when its link goes down.
   ``rx_fc_valid`` are high, and a beat offered in that cycle is taken. The
   first APB access after ``rst_n`` rises completes normally.
 
+Link power management
+---------------------
+
+The switch asks a port's data link layer to take its link to L1 by raising
+``l1_req``. The data link layer raises ``l1_ack`` only while ``l1_req`` is
+high, and ``l1_ack`` is high exactly while ``link_state`` reports L1. When
+``l1_req`` falls, the data link layer brings the link back to L0. Traffic for
+a port in L1 waits in the switch until the link is back and ``tx_ready`` is
+high again.
+
+A port has traffic in a cycle when a beat arrives on its RX stream, when the
+switch holds a TLP that it received (queued, being written or being sent),
+when credits of such a TLP are being returned, when any queue of the switch
+holds a TLP for it, or when a TLP for it is in the crossbar, in its egress
+buffer or on its TX stream. A port requests L1 while all of the following
+hold:
+
+- its slice is out of reset;
+- it is idle: it has had no traffic for IDLE_TIME cycles and its L1_ENABLE
+  bit is set, or its function is in D3hot and it had no traffic two cycles
+  before;
+- no protected slot that uses the port starts within the L1 window, as
+  described below;
+- for the upstream port, every downstream port's ``link_state`` is L1 or
+  down.
+
+``l1_req`` rises IDLE_TIME + 3 cycles after the last cycle with traffic and
+falls two cycles after a cycle with traffic. A port that is idle but refused,
+or waits for the downstream ports, requests L1 as soon as the refusal or the
+wait ends. In D3hot the idle time does not apply and L1_ENABLE is not needed,
+so a port in D3hot requests L1 three cycles after its last traffic. The
+configuration requests and broadcast messages still sent to such a port take
+the link back to L0 while they pass.
+
+An entry into L1 cannot be cut short, so L1 is refused, and left, ahead of
+protected slots. The L1 window is L1_WINDOW (the L1 entry plus exit time)
+plus 16 ns, which cover the four cycles from ``ptp_time_ns`` to ``l1_req``.
+A port is refused when the next protected slot of an egress starts within
+the window of ``ptp_time_ns`` and the egress is the port itself, the slot or
+the one after it names the port as ingress, or the schedule's look-ahead ends
+within the window, so that a later slot may name any port. ``l1_req`` is then
+low from the fourth cycle after the first cycle in which ``ptp_time_ns`` plus
+the window reaches the slot's start, until the slot has ended. Only egresses
+with the schedule enabled and a table active or pending have protected slots.
+
+While a slice is in reset its ``l1_req`` is low, and it stays low in the
+cycle after. A core reset or a hot reset clears every request and returns the
+power management registers to their reset values, which leave L1 disabled on
+every port.
+
 Parity and errors
 -----------------
 

@@ -181,8 +181,9 @@ offset bits         type   reset  field
 A write of 1 or 2 to PowerState leaves the field unchanged. While the
 function of a downstream port is in D3hot, the switch forwards only
 configuration requests and broadcast messages to that port, as the Routing
-section says. D3hot of function 0 has no effect on forwarding. Leaving D3hot
-resets no register.
+section says. D3hot of function 0 has no effect on forwarding. A port whose
+function is in D3hot requests L1 on its link, as the Link power management
+section says. Leaving D3hot resets no register.
 
 PCI Express capability
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -233,7 +234,8 @@ The link is up when the port's ``link_state`` is not 0. The slot and root
 registers (0x064 to 0x070, 0x084 and 0x088) and Device Control 2 (0x078)
 read as zero. Max_Payload_Size keeps any value
 written, and the checks on received TLPs use 512 bytes for the encodings
-above 2. ASPM Control has no effect yet.
+above 2. ASPM Control has no effect. L1 entry is enabled by L1_ENABLE of
+the power management registers.
 
 AER capability
 ~~~~~~~~~~~~~~
@@ -342,6 +344,40 @@ set. Both outputs are low while ``rst_n`` is low.
 
 TC_VC1, TC_ENABLE and VC1_ENABLE follow the rules of the Virtual channels
 section and may be changed only while no TLP is in the switch.
+
+Power management registers
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In function 0 only, as a second vendor-specific extended capability at
+0x200. The vendor capability at 0x140 does not link to it yet (its Next
+Capability Offset reads 000), so software reaches it at this fixed offset.
+Every register here is reset by ``rst_n`` and by a hot reset. Their use is
+given in the Link power management section.
+
+====== ============ ====== ======== =====================================================
+offset bits         type   reset    field
+====== ============ ====== ======== =====================================================
+0x200  15:0         RO     000B     Extended Capability ID
+0x200  19:16        RO     1        Capability Version
+0x200  31:20        RO     000      Next Capability Offset
+0x204  15:0         RO     0002     VSEC ID
+0x204  19:16        RO     0        VSEC Revision
+0x204  31:20        RO     018      VSEC Length in bytes
+0x208  N-1:0        RW     0        L1_ENABLE: bit ``p`` lets port ``p`` request L1 when
+                                    it is idle
+0x20C  19:0         RW     01000    IDLE_TIME in core clock cycles (4096)
+0x210  15:0         RW     1770     L1_WINDOW: L1 entry plus exit time in ns (6000)
+0x214  N-1:0        RO     0        L1_REQ: ``l1_req`` of port ``p``
+0x214  N+7:8        RO     0        IN_L1: ``l1_ack`` of port ``p``
+0x214  N+15:16      RO     --       REFUSED: a protected slot that uses port ``p``
+                                    starts within the L1 window
+0x214  N+23:24      RO     --       IDLE: port ``p`` has had no traffic for IDLE_TIME
+                                    cycles
+====== ============ ====== ======== =====================================================
+
+IDLE_TIME and L1_WINDOW take the bytes whose enables are set. REFUSED may
+read as ones for three cycles after a reset, because the refusal starts from
+refusing.
 
 The local port
 --------------

@@ -230,6 +230,75 @@ register port, the local sink and the local source.
   stage. The completion of a configuration write leaves the local source
   only after the new value is in ``cps_route_if``.
 
+Power
+-----
+
+``cps_pm`` runs one idle timer, one L1 request and one receive clock enable
+per port. ``cps_pm_activity`` in ``cps_top`` gathers each port's traffic
+(``busy``) from signals that already exist between the units:
+
+- ingress side: ``rx_valid``, the ingress write (``wr_valid``,
+  ``end_valid``), credit returns (``ret_hdr``, ``ret_data``), any VOQ or
+  broadcast head of the port's buffer and the valid of its two read streams;
+- egress side: any VOQ head for the port in any ingress buffer, a broadcast
+  copy still pending for it, an eligible local-source candidate for it, its
+  grant, the crossbar's beat or accept towards it, ``cps_tx`` not idle, and
+  ``tx_valid``.
+
+A TLP between the pop from its VOQ and its first beat at the crossbar shows
+only as the stream's or the grant's valid. A gap of a cycle there only delays
+the fall of ``l1_req``, because the TLP shows again before it needs the link.
+
+The request path has fixed latencies. ``busy`` is registered, so the idle
+counter of cycle ``n`` counts the quiet cycles up to ``n - 2`` and is cleared
+by a cycle with the slice in reset. The request of cycle ``n`` is registered
+from cycle ``n - 1``:
+
+- ``l1_req[p]`` is high when, in cycle ``n - 1``, the slice is out of reset,
+  ``busy`` was low in ``n - 2``, no refusal is in force, and either
+  L1_ENABLE and a counter at or above IDLE_TIME, or D3hot;
+- for port 0, every downstream ``link_state`` of cycle ``n - 2`` is L1 or
+  down.
+
+``cps_pm_slot`` builds the refusal in three registered stages: the horizon
+``ptp_time_ns + L1_WINDOW + 16``, one start and one horizon comparison per
+egress, and the OR over egresses per port. The refusal in force in cycle
+``m`` thus compares the slot of cycle ``m - 2`` with the time of cycle
+``m - 3``. Each 64-bit comparison has a cycle of its own to meet the clock.
+Every stage resets to refusing, so no request can slip through before the
+pipeline holds a real comparison.
+
+Receive clock gates
+~~~~~~~~~~~~~~~~~~~
+
+Each port's ``cps_rx`` runs on its own gated clock from a ``cps_clock_gate``
+wrapper (a latch open while the clock is low, then an AND). Its enable
+``rx_clock_en[p]`` is high in the cycle of every wake event and the eight
+cycles after it. A wake event is an RX beat, a credit return from the buffer
+or a cycle with the slice in reset. The enable takes ``rx_valid`` in the same
+cycle, because the slice takes a beat in every cycle and has no time to
+wake. Eight cycles cover the receive pipeline: a beat reaches the buffer
+write four cycles after the pins and a discard settles the credit counters
+two cycles later.
+
+Every register of ``cps_rx`` is behind the gate, its beat registers and its
+credit counters included, so an idle receive slice clocks nothing. The
+testbench observes a slice's data-register enable as ``rx_clock_en[p]`` in
+``cps_top``. The data registers of ``cps_buf``, ``cps_ord``, the crossbar and
+``cps_tx`` load only with valid data but are still on the free clock:
+``cps_ord`` registers the credits of every egress in every cycle and cannot
+be gated by its own port's traffic.
+
+The gated clock is made by continuous assignments from ``clk``, so a register
+behind the gate samples in the same time step as the registers on ``clk``
+and sees their values from before the edge. Every register on either clock
+is written with nonblocking assignments. The latch changes only while the
+clock is low, so the gated clock cannot glitch. The unit test checks both
+with a register behind a gate sampling a counter on the free clock. The
+synthesis lint keeps the wrapper a black box, and warns that the registers
+behind it read registers of the same edge, which the library's clock gate
+cell resolves.
+
 Latency budget
 --------------
 

@@ -76,6 +76,11 @@ xbar    grant and accept, back-pressure, parity actions, source reset, and
         the matching's throughput with the real arbiter and egress unit
 tas     slot-table commit timing, look-ahead and guard band against a
         reference schedule (blocks not yet connected at the top)
+pm      idle timing, refusal near a slot on the egress, on a named ingress
+        and at a near horizon, the upstream rule, D3hot, port and core
+        resets in L1, the registers, and the receive clock enable, checked
+        every cycle against rules written in the testbench, and a register
+        behind the clock gate model
 ======= ===================================================================
 
 Models
@@ -109,4 +114,6 @@ becomes a top-level test when its part lands.
   PME_Turn_Off and PME_TO_Ack.
 - Power target, an L1 request just before a protected slot on the egress and
   on a named ingress (review DR9), upstream L1 after every downstream port,
-  D3hot with traffic, resets while in L1.
+  D3hot with traffic, resets while in L1. These program L1_ENABLE, IDLE_TIME
+  and L1_WINDOW through APB and observe ``l1_req``, ``link_state`` and each
+  slice's ``rx_clock_en`` in ``cps_top``.

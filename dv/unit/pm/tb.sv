@@ -41,19 +41,19 @@ module tb_pm;
   always #1 clk = ~clk;
 
   // DESIGN UNDER TEST
-  logic                    [NUM_PORTS-1:0]                            port_up;
-  logic                    [NUM_PORTS-1:0][                      1:0] link_state;
-  logic                    [NUM_PORTS-1:0]                            d3hot;
-  logic                    [NUM_PORTS-1:0]                            busy;
-  logic                    [NUM_PORTS-1:0]                            rx_wake;
-  logic                    [         63:0]                            ptp_time_ns;
-  cps_tas_pkg::prot_slot_t                                            prot_slot   [NUM_PORTS];
-  logic                                                               acc_valid;
-  reg_access_t                                                        acc;
-  logic                    [         31:0]                            rdata;
-  logic                    [NUM_PORTS-1:0]                            l1_req;
-  logic                    [NUM_PORTS-1:0]                            l1_ack;
-  logic                    [NUM_PORTS-1:0]                            rx_clock_en;
+  logic                    [NUM_PORTS-1:0]      port_up;
+  logic                    [NUM_PORTS-1:0][1:0] link_state;
+  logic                    [NUM_PORTS-1:0]      d3hot;
+  logic                    [NUM_PORTS-1:0]      busy;
+  logic                    [NUM_PORTS-1:0]      rx_wake;
+  logic                    [         63:0]      ptp_time_ns;
+  cps_tas_pkg::prot_slot_t                      prot_slot   [NUM_PORTS];
+  logic                                         acc_valid;
+  reg_access_t                                  acc;
+  logic                    [         31:0]      rdata;
+  logic                    [NUM_PORTS-1:0]      l1_req;
+  logic                    [NUM_PORTS-1:0]      l1_ack;
+  logic                    [NUM_PORTS-1:0]      rx_clock_en;
 
   cps_pm u_dut (
       .clk        (clk),
@@ -89,10 +89,10 @@ module tb_pm;
     u64                        ptp;
     bit                        slot_valid[NUM_PORTS];
     u64                        slot_start[NUM_PORTS];
-    u64                        slot_end  [NUM_PORTS];
-    logic [7:0]                names     [NUM_PORTS];
-    longint                    last_busy [NUM_PORTS];
-    longint                    last_down [NUM_PORTS];
+    u64                        slot_end[NUM_PORTS];
+    logic [7:0]                names[NUM_PORTS];
+    longint                    last_busy[NUM_PORTS];
+    longint                    last_down[NUM_PORTS];
   } record_t;
 
   record_t hist[HIST];
@@ -118,7 +118,7 @@ module tb_pm;
     record_t slots;
     record_t timing;
     u64 horizon;
-    if (at(m - 1).rst || at(m - 2).rst) return 1'b1;
+    if (hist[(m-1)%HIST].rst || hist[(m-2)%HIST].rst) return 1'b1;
     slots   = at(m - 2);
     timing  = at(m - 3);
     horizon = timing.rst ? '1 : timing.ptp + u64'(timing.window) + u64'(MARGIN_NS);
@@ -134,8 +134,8 @@ module tb_pm;
   // cycle and one cycle after the last cycle with the port down.
   function automatic bit ref_idle(input int port, input longint m, input longint idle_time);
     longint from;
-    from = at(m - 2).last_busy[port] + 2;
-    if (at(m - 1).last_down[port] + 1 > from) from = at(m - 1).last_down[port] + 1;
+    from = hist[(m-2)%HIST].last_busy[port] + 2;
+    if (hist[(m-1)%HIST].last_down[port] + 1 > from) from = hist[(m-1)%HIST].last_down[port] + 1;
     return m - from >= idle_time;
   endfunction
 
@@ -147,12 +147,13 @@ module tb_pm;
     if (last.rst || !last.port_up[port]) return 1'b0;
     aspm  = last.enable[port] && ref_idle(port, n - 1, last.idle_time);
     sleep = last.d3hot[port];
-    if (!(aspm || sleep) || at(n - 2).busy[port] || at(n - 2).rst) return 1'b0;
+    if (!(aspm || sleep) || hist[(n-2)%HIST].busy[port] || hist[(n-2)%HIST].rst) return 1'b0;
     if (ref_refuse(port, n - 1)) return 1'b0;
     if (port == 0) begin
-      if (at(n - 2).rst) return 1'b0;
+      if (hist[(n-2)%HIST].rst) return 1'b0;
       for (int other = 1; other < NUM_PORTS; other++) begin
-        if (at(n - 2).link_state[other] != LINK_L1 && at(n - 2).link_state[other] != LINK_DOWN) return 1'b0;
+        if (hist[(n-2)%HIST].link_state[other] != LINK_L1 && hist[(n-2)%HIST].link_state[other] != LINK_DOWN)
+          return 1'b0;
       end
     end
     return 1'b1;
@@ -174,10 +175,10 @@ module tb_pm;
       ADDR_STATUS: begin
         value = '0;
         for (int port = 0; port < NUM_PORTS; port++) begin
-          value[port]      = ref_request(port, n);
-          value[8+port]    = l1_ack[port];
-          value[16+port]   = ref_refuse(port, n);
-          value[24+port]   = ref_idle(port, n, reg_idle);
+          value[port]    = ref_request(port, n);
+          value[8+port]  = l1_ack[port];
+          value[16+port] = ref_refuse(port, n);
+          value[24+port] = ref_idle(port, n, reg_idle);
         end
         return value;
       end
@@ -192,7 +193,7 @@ module tb_pm;
   // A write of cycle n-1 or a reset in it takes effect in cycle n
   function automatic void apply_registers(input longint n);
     logic [31:0] mask;
-    if (at(n - 1).rst) begin
+    if (hist[(n-1)%HIST].rst) begin
       reg_enable = '0;
       reg_idle   = IDLE_RESET;
       reg_window = WINDOW_RESET;
@@ -248,8 +249,8 @@ module tb_pm;
   // Each partner enters L1 on a request when allowed, and leaves it through a
   // short recovery as soon as the request drops.
   bit partner_accept[NUM_PORTS];
-  bit partner_down[NUM_PORTS];
-  int recovery_left[NUM_PORTS];
+  bit partner_down  [NUM_PORTS];
+  int recovery_left [NUM_PORTS];
 
   function automatic void step_partners();
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -258,7 +259,7 @@ module tb_pm;
       end else begin
         case (link_state[port])
           LINK_DOWN: link_state[port] = LINK_L0;
-          LINK_L0: if (l1_req[port] && partner_accept[port]) link_state[port] = LINK_L1;
+          LINK_L0:   if (l1_req[port] && partner_accept[port]) link_state[port] = LINK_L1;
           LINK_L1: begin
             if (!l1_req[port]) begin
               link_state[port] = LINK_RECOVERY;
@@ -271,7 +272,7 @@ module tb_pm;
           end
         endcase
       end
-      l1_ack[port] = link_state[port] == LINK_L1;
+      l1_ack[port]  = link_state[port] == LINK_L1;
       port_up[port] = link_state[port] != LINK_DOWN;
     end
   endfunction
@@ -313,12 +314,13 @@ module tb_pm;
           fail($sformatf("port %0d l1_req %b, expected %b", port, l1_req[port], ref_request(port, cycle)));
         end
         if (rx_clock_en[port] !== ref_clock_enable(port, cycle)) begin
-          fail($sformatf("port %0d rx_clock_en %b, expected %b", port, rx_clock_en[port], ref_clock_enable(port, cycle)));
+          fail($sformatf("port %0d rx_clock_en %b, expected %b", port, rx_clock_en[port], ref_clock_enable(port, cycle)
+               ));
         end
         if (l1_req[port] && !last_req[port]) begin
           requests_seen++;
           if (port == 0) upstream_seen++;
-          if (d3hot[port] && !at(cycle - 1).enable[port]) d3hot_seen++;
+          if (d3hot[port] && !hist[(cycle-1)%HIST].enable[port]) d3hot_seen++;
         end
         if (!l1_req[port] && last_req[port] && ref_refuse(port, cycle - 1)) refusals_seen++;
       end
@@ -331,7 +333,8 @@ module tb_pm;
     end
     last_req = l1_req;
     record(cycle);
-    if (trace) $display("[%0d] busy %b up %b link %p req %b en %b", cycle, busy, port_up, link_state, l1_req, rx_clock_en);
+    if (trace)
+      $display("[%0d] busy %b up %b link %p req %b en %b", cycle, busy, port_up, link_state, l1_req, rx_clock_en);
   endtask
 
   task automatic wait_cycles(input int count);
@@ -432,7 +435,7 @@ module tb_pm;
     next_busy[1] = 1'b1;
     tick();
     next_busy[1] = 1'b0;
-    busy_cycle = cycle;
+    busy_cycle   = cycle;
     tick();
     expect_equal("request one cycle after busy", l1_req[1], 1);
     tick();
@@ -506,7 +509,7 @@ module tb_pm;
     partner_down[last] = 1'b1;
     first_rise(0, 40, rise);
     if (rise < 0) fail("upstream never requested L1 after the last port went down");
-    partner_down[last] = 1'b0;
+    partner_down[last]   = 1'b0;
     partner_accept[last] = 1'b1;
     wait_cycles(3);
     expect_equal("upstream after the last port came back", l1_req[0], 0);
@@ -518,7 +521,7 @@ module tb_pm;
   task automatic test_d3hot();
     longint busy_cycle;
     longint rise;
-    next_busy[2] = 1'b1;
+    next_busy[2]  = 1'b1;
     next_d3hot[2] = 1'b1;
     tick();
     busy_cycle = cycle + 1;
@@ -529,7 +532,7 @@ module tb_pm;
     next_busy[2] = 1'b1;
     wait_cycles(3);
     expect_equal("D3hot with traffic", l1_req[2], 0);
-    next_busy[2] = 1'b0;
+    next_busy[2]  = 1'b0;
     next_d3hot[2] = 1'b0;
     wait_cycles(6);
   endtask
@@ -567,13 +570,13 @@ module tb_pm;
     int busy_pct;
     u64 start;
     phase_left = 0;
-    busy_pct = 10;
+    busy_pct   = 10;
     reg_write(ADDR_IDLE, 32'd10, 4'hF);
     reg_write(ADDR_WINDOW, 32'd200, 4'h3);
     for (int step = 0; step < random_cycles; step++) begin
       if (phase_left <= 0) begin
         phase_left = $urandom_range(50, 400);
-        busy_pct = ($urandom_range(3) == 0) ? 0 : $urandom_range(1, 8);
+        busy_pct   = ($urandom_range(3) == 0) ? 0 : $urandom_range(1, 8);
       end
       phase_left--;
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -600,7 +603,7 @@ module tb_pm;
           default:     ;
         endcase
         next_access.strb = 4'($urandom_range(1, 15));
-        next_access.apb = $urandom_range(1);
+        next_access.apb  = $urandom_range(1);
         if ($urandom_range(1) == 0) next_write = 1'b1;
         else next_read = 1'b1;
       end
