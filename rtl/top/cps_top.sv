@@ -143,8 +143,8 @@ module cps_top
   logic [BACKLOG_DW_W-1:0] egress_backlog_dw[NUM_PORTS];
 
   // SLICE CLOCKS
-  logic [NUM_PORTS-1:0] rx_clock_en;
-  logic [NUM_PORTS-1:0] rx_clk;
+  logic [   NUM_PORTS-1:0] rx_clock_en;
+  logic [   NUM_PORTS-1:0] rx_clk;
 
   // PORT SLICES
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_port
