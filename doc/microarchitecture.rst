@@ -283,11 +283,27 @@ two cycles later.
 
 Every register of ``cps_rx`` is behind the gate, its beat registers and its
 credit counters included, so an idle receive slice clocks nothing. The
-testbench observes a slice's data-register enable as ``rx_clock_en[p]`` in
-``cps_top``. The data registers of ``cps_buf``, ``cps_ord``, the crossbar and
-``cps_tx`` load only with valid data but are still on the free clock:
-``cps_ord`` registers the credits of every egress in every cycle and cannot
-be gated by its own port's traffic.
+data registers of ``cps_buf``, the crossbar and ``cps_tx`` are still on the
+free clock, but each loads only with a valid beat. ``cps_ord`` registers the
+credits of every egress in every cycle and cannot be gated by its own port's
+traffic.
+
+The testbench observes the data-register enables of slice ``p`` in
+``cps_top`` as follows. All of them must be low in every cycle for a slice
+without traffic.
+
+================================== =========================================
+signal                             data registers it stands for
+================================== =========================================
+``rx_clock_en[p]``                 every register of ``cps_rx``, through the
+                                   clock gate ``g_port[p].u_rx_clock_gate``
+``ingress[p].wr_valid``            the buffer's head and data store writes
+``stream[2p+v].valid``             the buffer's read stream and the crossbar
+                                   input register of that stream
+``egress[p].valid``                the crossbar output register and the
+                                   ``cps_tx`` input
+``tx_valid[p]``                    the ``cps_tx`` output register
+================================== =========================================
 
 The gated clock is made by continuous assignments from ``clk``, so a register
 behind the gate samples in the same time step as the registers on ``clk``
