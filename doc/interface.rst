@@ -372,7 +372,9 @@ A port has traffic in a cycle when a beat arrives on its RX stream, when the
 switch holds a TLP that it received (queued, being written or being sent),
 when credits of such a TLP are being returned, when any queue of the switch
 holds a TLP for it, or when a TLP for it is in the crossbar, in its egress
-buffer or on its TX stream. A port requests L1 while all of the following
+buffer or on its TX stream. It also has traffic for eight cycles after an RX
+beat or a credit return, and for eight cycles after its slice leaves reset,
+while its receive pipeline settles. A port requests L1 while all of the following
 hold:
 
 - its slice is out of reset;

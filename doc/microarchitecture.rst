@@ -297,6 +297,10 @@ A TLP between the pop from its VOQ and its first beat at the crossbar shows
 only as the stream's or the grant's valid. A gap of a cycle there only delays
 the fall of ``l1_req``, because the TLP shows again before it needs the link.
 
+A received TLP crosses ``cps_rx`` for four cycles before its buffer write
+shows in ``busy``, so ``cps_pm`` also counts a port as busy while its
+receive clock enable (below) is high.
+
 The request path has fixed latencies. ``busy`` is registered, so the idle
 counter of cycle ``n`` counts the quiet cycles up to ``n - 2`` and is cleared
 by a cycle with the slice in reset. The request of cycle ``n`` is registered

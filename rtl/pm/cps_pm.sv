@@ -63,6 +63,8 @@ module cps_pm
   );
 
   // ACTIVITY
+  // A port stays busy while its receive clock runs, because a received TLP
+  // crosses the receive pipeline for four cycles before any queue shows it.
   logic [NUM_PORTS-1:0] busy_q;
   logic                 downstream_asleep_q;
 
@@ -71,7 +73,7 @@ module cps_pm
       busy_q              <= '1;
       downstream_asleep_q <= 1'b0;
     end else begin
-      busy_q              <= busy;
+      busy_q              <= busy | rx_clock_en;
       downstream_asleep_q <= 1'b1;
       for (int port = 1; port < NUM_PORTS; port++) begin
         if (link_state[port] != LINK_L1 && link_state[port] != LINK_DOWN) downstream_asleep_q <= 1'b0;

@@ -209,11 +209,12 @@ module tb_pm;
     write_pending = 1'b0;
   endfunction
 
+  // A port counts as busy while its receive clock runs
   function automatic void record(input longint n);
     record_t entry;
+    logic [NUM_PORTS-1:0] rx_clock_en_ref;
     entry.rst        = !rst_n;
     entry.port_up    = port_up;
-    entry.busy       = busy;
     entry.rx_wake    = rx_wake;
     entry.d3hot      = d3hot;
     entry.link_state = link_state;
@@ -222,7 +223,11 @@ module tb_pm;
     entry.window     = reg_window;
     entry.ptp        = ptp_time_ns;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      if (!rst_n || busy[port]) last_busy[port] = n;
+      rx_clock_en_ref[port] = ref_clock_enable(port, n);
+    end
+    entry.busy = busy | rx_clock_en_ref;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (!rst_n || entry.busy[port]) last_busy[port] = n;
       if (!rst_n || !port_up[port]) last_down[port] = n;
       if (!rst_n) last_wake[port] = -100;
       else if (rx_wake[port] || !port_up[port]) last_wake[port] = n;
@@ -550,7 +555,7 @@ module tb_pm;
     expect_equal("request of a port whose link went down", l1_req[1], 0);
     expect_equal("receive clock of a port in reset", rx_clock_en[1], 1);
     partner_down[1] = 1'b0;
-    wait_cycles(20);
+    wait_cycles(30);
     if (link_state[1] != LINK_L1) fail("port 1 did not reach L1 again");
     core_reset(3);
     expect_equal("requests after a core reset", longint'(l1_req), 0);
