@@ -28,8 +28,11 @@ module cps_tas_guard
     output ahead_t        ahead,
     input  ingress_slot_t ingress_slot[NUM_PORTS],
 
-    // BYTES AHEAD ON THE EGRESS LINK, this cycle
-    input logic [BACKLOG_BYTES_W-1:0] backlog_bytes,
+    // WHAT IS AHEAD, in bytes of link time from the guard time, this cycle
+    input  logic [BACKLOG_BYTES_W-1:0] egress_ahead,                      // until the egress link is free
+    input  logic                       stream_late [NUM_EGRESS][NUM_VC],  // a TLP not stored at its grant
+    output logic [         NEED_W-1:0] ahead_bytes [NUM_EGRESS][NUM_VC],
+    output logic [         NEED_W-1:0] window_bytes,                      // GUARD_WINDOW at the link rate
 
     // CANDIDATES
     input  logic [        2:0] cand_tc    [NUM_EGRESS][NUM_VC][NUM_CLS],
@@ -42,7 +45,6 @@ module cps_tas_guard
   localparam int HALF_W = TIME_W / 2;
   localparam int PRODUCT_W = REM_W + RATE_W;
   localparam int BYTES_W = PRODUCT_W - RATE_FRAC;
-  localparam int NEED_W = BACKLOG_BYTES_W + 1;  // bytes of a candidate with what is ahead of it
   localparam int BUSY_BYTES_W = BUSY_W + $clog2(BEAT_BYTES);
 
   // STAGE 1: GUARD TIME
@@ -94,6 +96,7 @@ module cps_tas_guard
   endfunction
 
   distance_t                s2_start_q   [2];
+  distance_t                s2_end_q     [2];
   distance_t                s2_horizon_q;
   logic      [         1:0] s2_valid_q;
   logic      [         1:0] s2_over_q;
@@ -115,6 +118,7 @@ module cps_tas_guard
   always_ff @(posedge clk) begin
     for (int index = 0; index < 2; index++) begin
       s2_start_q[index]   <= distance_of(slot[index].start_ns, base_q, base_high_inc_q);
+      s2_end_q[index]     <= distance_of(slot[index].end_ns, base_q, base_high_inc_q);
       s2_ingress_q[index] <= slot[index].ingress;
       s2_tc_q[index]      <= slot[index].tc;
     end
@@ -124,17 +128,18 @@ module cps_tas_guard
   // STAGE 3: CURRENT AND NEXT SLOT, LIMITS
   // The limit of a candidate is the start of the next slot, or for one that the next slot admits,
   // the start of the slot after it. A slot not in the look-ahead starts at the horizon or later.
-  logic [    REM_W-1:0] start_rem    [2];
-  logic [    REM_W-1:0] horizon_rem;
-  logic [          1:0] ahead_slot;
-  logic [          1:0] current_slot;
-  logic                 next_valid;
+  logic [REM_W-1:0] start_rem[2];
+  logic [REM_W-1:0] horizon_rem;
+  logic [1:0] ahead_slot;
+  logic [1:0] current_slot;
+  logic next_valid;
   logic [NUM_PORTS-1:0] next_ingress;
-  logic [ BITMAP_W-1:0] next_tc;
-  logic                 cur_valid;
+  logic [BITMAP_W-1:0] next_tc;
+  logic cur_valid;
+  logic [REM_W-1:0] cur_end_rem;  // to the end of the last slot that covers the guard time
   logic [NUM_PORTS-1:0] cur_ingress;
-  logic [ BITMAP_W-1:0] cur_tc;
-  logic [    REM_W-1:0] limit        [2];  // 0: next slot, 1: after the next slot
+  logic [BITMAP_W-1:0] cur_tc;
+  logic [REM_W-1:0] limit[2];  // 0: next slot, 1: after the next slot
 
   always_comb begin
     for (int index = 0; index < 2; index++) begin
@@ -150,6 +155,7 @@ module cps_tas_guard
     // Near the end of one slot and the start of the next both count, and a candidate must be
     // admitted by both
     cur_valid = current_slot[0] || current_slot[1];
+    cur_end_rem = current_slot[1] ? remaining(s2_end_q[1]) : remaining(s2_end_q[0]);
     cur_ingress  = (current_slot[0] ? s2_ingress_q[0][NUM_PORTS-1:0] : '1)
                  & (current_slot[1] ? s2_ingress_q[1][NUM_PORTS-1:0] : '1);
     cur_tc = (current_slot[0] ? s2_tc_q[0] : '1) & (current_slot[1] ? s2_tc_q[1] : '1);
@@ -163,6 +169,7 @@ module cps_tas_guard
   logic [NUM_PORTS-1:0]               s3_next_ingress_q;
   logic [ BITMAP_W-1:0]               s3_next_tc_q;
   logic                               s3_cur_q;
+  logic [    REM_W-1:0]               s3_cur_end_q;
   logic [NUM_PORTS-1:0]               s3_cur_ingress_q;
   logic [ BITMAP_W-1:0]               s3_cur_tc_q;
   logic [          1:0]               ahead_valid_q;
@@ -187,6 +194,7 @@ module cps_tas_guard
     s3_next_ingress_q <= next_ingress;
     s3_next_tc_q      <= next_tc;
     s3_cur_ingress_q  <= cur_ingress;
+    s3_cur_end_q      <= cur_end_rem;
     s3_cur_tc_q       <= cur_tc;
     ahead_rem_q       <= {start_rem[1], start_rem[0]};
     ahead_ingress_q   <= {s2_ingress_q[1], s2_ingress_q[0]};
@@ -203,6 +211,7 @@ module cps_tas_guard
   logic [NUM_PORTS-1:0] s4_next_ingress_q;
   logic [ BITMAP_W-1:0] s4_next_tc_q;
   logic                 s4_cur_q;
+  logic [  BYTES_W-1:0] s4_cur_bytes_q;
   logic [NUM_PORTS-1:0] s4_cur_ingress_q;
   logic [ BITMAP_W-1:0] s4_cur_tc_q;
 
@@ -218,25 +227,27 @@ module cps_tas_guard
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < 2; index++) begin
-      s4_bytes_q[index]     <= BYTES_W'((PRODUCT_W'(s3_limit_q[index]) * PRODUCT_W'(rate)) >> RATE_FRAC);
+      s4_bytes_q[index] <= BYTES_W'((PRODUCT_W'(s3_limit_q[index]) * PRODUCT_W'(rate)) >> RATE_FRAC);
       s4_window_ok_q[index] <= s3_limit_q[index] >= window;
     end
     s4_next_ingress_q <= s3_next_ingress_q;
     s4_next_tc_q      <= s3_next_tc_q;
     s4_cur_ingress_q  <= s3_cur_ingress_q;
+    s4_cur_bytes_q    <= BYTES_W'((PRODUCT_W'(s3_cur_end_q) * PRODUCT_W'(rate)) >> RATE_FRAC);
     s4_cur_tc_q       <= s3_cur_tc_q;
   end
 
   // STAGE 5: ALLOWANCE LESS THE LINK OVERHEAD, CLIPPED
-  logic [   NEED_W-1:0] s5_allow_q        [2];
+  logic [NEED_W-1:0] s5_allow_q[2];
   logic [NUM_PORTS-1:0] s5_cross_ok_q;
-  logic [          1:0] s5_window_ok_q;
-  logic                 s5_next_q;
+  logic [1:0] s5_window_ok_q;
+  logic s5_next_q;
   logic [NUM_PORTS-1:0] s5_next_ingress_q;
-  logic [ BITMAP_W-1:0] s5_next_tc_q;
-  logic                 s5_cur_q;
+  logic [BITMAP_W-1:0] s5_next_tc_q;
+  logic s5_cur_q;
+  logic [NEED_W-1:0] s5_cur_left_q;  // bytes the link moves before the covering slot ends
   logic [NUM_PORTS-1:0] s5_cur_ingress_q;
-  logic [ BITMAP_W-1:0] s5_cur_tc_q;
+  logic [BITMAP_W-1:0] s5_cur_tc_q;
 
   function automatic logic [NEED_W-1:0] allowance_of(input logic [BYTES_W-1:0] bytes);
     logic [BYTES_W-1:0] payload;
@@ -277,21 +288,39 @@ module cps_tas_guard
     s5_next_ingress_q <= s4_next_ingress_q;
     s5_next_tc_q      <= s4_next_tc_q;
     s5_cur_ingress_q  <= s4_cur_ingress_q;
+    s5_cur_left_q     <= (|s4_cur_bytes_q[BYTES_W-1:NEED_W]) ? '1 : s4_cur_bytes_q[NEED_W-1:0];
     s5_cur_tc_q       <= s4_cur_tc_q;
   end
 
-  // BYTES AHEAD OF EACH INGRESS STREAM'S NEXT TLP
-  // A TLP starts after the egress backlog and after its stream has sent what it accepted. A busy
-  // cycle counts as a whole beat, which is never less than the link moves in a cycle.
-  logic [NEED_W-1:0] ahead_bytes[NUM_EGRESS][NUM_VC];
+  // GUARD WINDOW AT THE LINK RATE
+  logic [BYTES_W-1:0] window_product;  // bytes
+  logic [ NEED_W-1:0] window_bytes_q;
 
+  assign window_product = BYTES_W'((PRODUCT_W'(window) * PRODUCT_W'(rate)) >> RATE_FRAC);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      window_bytes_q <= '0;
+    end else begin
+      window_bytes_q <= (|window_product[BYTES_W-1:NEED_W]) ? '1 : window_product[NEED_W-1:0];
+    end
+  end
+
+  assign window_bytes = window_bytes_q;
+
+  // BYTES AHEAD OF EACH INGRESS STREAM'S NEXT TLP
+  // A TLP starts once the egress link is free and its stream has sent what it accepted. A busy
+  // cycle counts as a whole beat, which is never less than the link moves in a cycle. A stream
+  // that holds a TLP not stored at its grant may need the whole window for it.
   always_comb begin
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
         logic [BUSY_BYTES_W-1:0] busy_bytes;
+        logic [      NEED_W-1:0] stream_bytes;
         busy_bytes = BUSY_BYTES_W'(stream_busy[ingress][vc]) * BUSY_BYTES_W'(BEAT_BYTES);
-        ahead_bytes[ingress][vc] = (NEED_W'(busy_bytes) > NEED_W'(backlog_bytes)) ? NEED_W'(busy_bytes)
-                                                                                 : NEED_W'(backlog_bytes);
+        stream_bytes = (stream_late[ingress][vc] && window_bytes_q > NEED_W'(busy_bytes)) ? window_bytes_q
+                                                                                          : NEED_W'(busy_bytes);
+        ahead_bytes[ingress][vc] = (stream_bytes > NEED_W'(egress_ahead)) ? stream_bytes : NEED_W'(egress_ahead);
       end
     end
   end
@@ -316,7 +345,10 @@ module cps_tas_guard
           assign tc = cand_tc[ingress][vc][cls];
           assign link_vc1 = vc == 1 && vc1_en;
           assign named_pair = link_vc1 && named[ingress*NUM_TC+int'(tc)];
-          assign admit_cur = link_vc1 && s5_cur_ingress_q[ingress] && s5_cur_tc_q[tc];
+          // An admitted TLP that could not reach the link before the slot ends waits for its next
+          // slot, so VC1 departs inside its slots even behind a backlog
+          assign admit_cur = link_vc1 && s5_cur_ingress_q[ingress] && s5_cur_tc_q[tc]
+              && ahead_bytes[ingress][vc] < s5_cur_left_q;
           assign admit_next = link_vc1 && s5_next_q && s5_next_ingress_q[ingress] && s5_next_tc_q[tc];
           assign cross_ok = !link_vc1 || s5_cross_ok_q[ingress];
         end else begin : g_local
