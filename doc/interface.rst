@@ -374,13 +374,12 @@ when credits of such a TLP are being returned, when any queue of the switch
 holds a TLP for it, or when a TLP for it is in the crossbar, in its egress
 buffer or on its TX stream. It also has traffic for eight cycles after an RX
 beat or a credit return, and for eight cycles after its slice leaves reset,
-while its receive pipeline settles. A port requests L1 while all of the following
-hold:
+while its receive pipeline settles. A port requests L1 while all of the
+following hold:
 
 - its slice is out of reset;
-- it is idle: it has had no traffic for IDLE_TIME cycles and its L1_ENABLE
-  bit is set, or its function is in D3hot and it had no traffic two cycles
-  before;
+- it has had no traffic for IDLE_TIME cycles and its L1_ENABLE bit is set,
+  or its function is in D3hot and it had no traffic two cycles before;
 - no protected slot that uses the port starts within the L1 window, as
   described below;
 - for the upstream port, every downstream port's ``link_state`` is L1 or
@@ -405,8 +404,8 @@ low from the fourth cycle after the first cycle in which ``ptp_time_ns`` plus
 the window reaches the slot's start, until the slot has ended. Only egresses
 with the schedule enabled and a table active or pending have protected slots.
 
-While a slice is in reset its ``l1_req`` is low, and it stays low in the
-cycle after. A core reset or a hot reset clears every request and returns the
+While a slice is in reset its ``l1_req`` is low, and the traffic counted
+after the reset keeps it low for at least ten more cycles. A core reset or a hot reset clears every request and returns the
 power management registers to their reset values, which leave L1 disabled on
 every port.
 

@@ -301,12 +301,12 @@ Power
 
 ``cps_pm`` runs one idle timer, one L1 request and one receive clock enable
 per port. ``cps_pm_activity`` in ``cps_top`` gathers each port's traffic
-(``busy``) from signals that already exist between the units:
+(``busy``) from signals that already exist between the units.
 
-- ingress side: ``rx_valid``, the ingress write (``wr_valid``,
+- On the ingress side, ``rx_valid``, the ingress write (``wr_valid``,
   ``end_valid``), credit returns (``ret_hdr``, ``ret_data``), any VOQ or
-  broadcast head of the port's buffer and the valid of its two read streams;
-- egress side: any VOQ head for the port in any ingress buffer, a broadcast
+  broadcast head of the port's buffer and the valid of its two read streams.
+- On the egress side, any VOQ head for the port in any ingress buffer, a broadcast
   copy still pending for it, an eligible local-source candidate for it, its
   grant, the crossbar's beat or accept towards it, ``cps_tx`` not idle, and
   ``tx_valid``.
@@ -347,9 +347,9 @@ wrapper (a latch open while the clock is low, then an AND). Its enable
 cycles after it. A wake event is an RX beat, a credit return from the buffer
 or a cycle with the slice in reset. The enable takes ``rx_valid`` in the same
 cycle, because the slice takes a beat in every cycle and has no time to
-wake. Eight cycles cover the receive pipeline: a beat reaches the buffer
-write four cycles after the pins and a discard settles the credit counters
-two cycles later.
+wake. Eight cycles cover the receive pipeline, in which a beat reaches the
+buffer write four cycles after the pins and a discard settles the credit
+counters two cycles later.
 
 Every register of ``cps_rx`` is behind the gate, its beat registers and its
 credit counters included, so an idle receive slice clocks nothing. The
