@@ -94,8 +94,8 @@ fail `make test`. The list below also holds what is not built or not run.
 - Power management is built and passes its unit test, but no top-level test
   enables L1 yet, so the power target is not measured. Only the receive
   slices (`cps_rx`) are behind clock gates, and the buffer, ordering,
-  crossbar and egress registers stay on the free clock. The power registers at 0x200
-  are not yet linked from the vendor capability.
+  crossbar and egress registers stay on the free clock. The power registers
+  at 0x200 are not yet linked from the vendor capability.
 - Parity errors are detected at every hop and acted on, but there is no
   injection control, no containment of the ingress port, and the egress
   unit's own detections are not reported as events. No test injects a parity
