@@ -49,7 +49,7 @@ module cps_cfg_vendor
 
   always_comb begin
     case (acc.addr)
-      REG_VSEC_HDR:      vendor_rdata = 32'h0001_000B;
+      REG_VSEC_HDR:      vendor_rdata = 32'h2001_000B;
       REG_VSEC_ID:       vendor_rdata = {VSEC_LENGTH, 4'h0, 16'h0001};
       REG_VC_MAP:        vendor_rdata = {16'h0000, tc_en_q, tc_vc1_q};
       REG_VC1_ENABLE:    vendor_rdata = 32'(vc1_en_q);
