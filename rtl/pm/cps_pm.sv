@@ -11,7 +11,7 @@ module cps_pm
     input logic [NUM_PORTS-1:0]      port_up,
     input logic [NUM_PORTS-1:0][1:0] link_state,
     input logic [NUM_PORTS-1:0]      d3hot,
-    input logic [NUM_PORTS-1:0]      busy,        // traffic for the port in either direction
+    input logic [NUM_PORTS-1:0]      busy,        // traffic other than a lone credit return
     input logic [NUM_PORTS-1:0]      rx_wake,     // a beat arrives or credits come back
 
     // SCHEDULE
@@ -43,7 +43,7 @@ module cps_pm
       .acc_valid(acc_valid),
       .acc      (acc),
       .rdata    (rdata),
-      .l1_req   (l1_req_q),
+      .l1_req   (l1_req),
       .l1_ack   (l1_ack),
       .refused  (refuse),
       .idle     (idle),
@@ -62,18 +62,52 @@ module cps_pm
       .refuse     (refuse)
   );
 
-  // ACTIVITY
-  // A port stays busy while its receive clock runs, because a received TLP
-  // crosses the receive pipeline for four cycles before any queue shows it.
-  logic [NUM_PORTS-1:0] busy_q;
-  logic                 downstream_asleep_q;
+  // TRAFFIC
+  // The counters at the pins change two cycles after a credit return, and a
+  // beat takes six cycles to reach the buffer write or to settle a discard.
+  // A port counts as busy until then.
+  logic [NUM_PORTS-1:0]               traffic;
+  logic [NUM_PORTS-1:0][SETTLE_W-1:0] settle_count_q;
+  logic [NUM_PORTS-1:0]               busy_q;
+  logic                               downstream_asleep_q;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      traffic[port] = busy[port] || rx_wake[port] || !port_up[port] || settle_count_q[port] != '0;
+    end
+  end
+
+  logic [NUM_PORTS-1:0][SETTLE_W-1:0] settle_left;
+  logic [NUM_PORTS-1:0][SETTLE_W-1:0] settle_next;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      settle_left[port] = (settle_count_q[port] != '0) ? settle_count_q[port] - SETTLE_W'(1) : '0;
+      settle_next[port] = settle_left[port];
+      if (!port_up[port]) begin
+        settle_next[port] = SETTLE_W'(RESET_SETTLE);
+      end else if (rx_wake[port] && busy[port] && settle_left[port] < SETTLE_W'(BEAT_SETTLE)) begin
+        settle_next[port] = SETTLE_W'(BEAT_SETTLE);
+      end else if (rx_wake[port] && settle_left[port] < SETTLE_W'(CREDIT_SETTLE)) begin
+        settle_next[port] = SETTLE_W'(CREDIT_SETTLE);
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      settle_count_q <= '0;
+    end else begin
+      settle_count_q <= settle_next;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       busy_q              <= '1;
       downstream_asleep_q <= 1'b0;
     end else begin
-      busy_q              <= busy | rx_clock_en;
+      busy_q              <= traffic;
       downstream_asleep_q <= 1'b1;
       for (int port = 1; port < NUM_PORTS; port++) begin
         if (link_state[port] != LINK_L1 && link_state[port] != LINK_DOWN) downstream_asleep_q <= 1'b0;
@@ -122,7 +156,9 @@ module cps_pm
     end
   end
 
-  assign l1_req = l1_req_q;
+  // The slice reset is applied at once, because rx_fc_valid falls with it and
+  // the link layer must never see a request from a slice in reset.
+  assign l1_req = l1_req_q & port_up;
 
   // RECEIVE CLOCK ENABLES
   logic [NUM_PORTS-1:0][WAKE_W-1:0] wake_count_q;

@@ -75,7 +75,10 @@ module cps_pm_activity
   end
 
   // OUTPUTS
+  // A credit return is left out of busy, so that power management can give
+  // it a shorter tail than a beat. Traffic held in the same cycle shows again
+  // in the next one.
   assign rx_wake = rx_valid | credit_return;
-  assign busy    = rx_wake | ingress_held | egress_held;
+  assign busy    = rx_valid | ((ingress_held | egress_held) & ~credit_return);
 
 endmodule

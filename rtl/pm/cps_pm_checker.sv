@@ -48,7 +48,9 @@ module cps_pm_checker
     // REQUEST RULES
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) busy[port] |=> ##1 !l1_req[port]);
 
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !port_up[port] |=> !l1_req[port]);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !port_up[port] |-> !l1_req[port]);
+
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_wake[port] |=> ##1 !l1_req[port]);
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) refuse[port] |=> !l1_req[port]);
 

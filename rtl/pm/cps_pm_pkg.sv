@@ -11,6 +11,18 @@ package cps_pm_pkg;
   // pipeline needs six to write its last beat and settle its credit counters.
   localparam int WAKE_CYCLES = 8;
 
+  // TRAFFIC TAILS
+  localparam int SETTLE_W = 4;
+  localparam int BEAT_SETTLE = 6;  // RX beat to its write or its discard at the pins
+  localparam int CREDIT_SETTLE = 2;  // credit return to the counters at the pins
+  localparam int RESET_SETTLE = 8;  // slice reset to a settled receive pipeline
+
+  // The look-ahead drops a slot once ptp_time_ns of SLOT_LEAVE_CYCLES earlier,
+  // plus SLOT_LEAVE_NS, has reached its end. The cycle count must never exceed
+  // the look-ahead's real latency, or the end we derive would come too early.
+  localparam int SLOT_LEAVE_NS = 22;
+  localparam int SLOT_LEAVE_CYCLES = 5;
+
   // Time added to the refusal window for the four cycles from ptp_time_ns to
   // l1_req and the age of the look-ahead slot.
   localparam int SLOT_MARGIN_NS = 16;

@@ -56,6 +56,62 @@ module cps_pm_slot
     end
   end
 
+  // SLOTS THAT LEFT THE LOOK-AHEAD
+  // A slot leaves prot_slot up to SLOT_LEAVE_NS before its end, so its
+  // refusal is held until the time of SLOT_LEAVE_CYCLES before the leave,
+  // plus SLOT_LEAVE_NS, has passed. That bound is never below the real end.
+  localparam int LEAVE_DELAY = SLOT_LEAVE_CYCLES - 1;
+
+  logic [LEAVE_DELAY-1:0][63:0] time_line_q;
+  logic [           63:0]       leave_bound_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      time_line_q   <= '0;
+      leave_bound_q <= '0;
+    end else begin
+      time_line_q[0] <= ptp_time_ns;
+      for (int stage = 1; stage < LEAVE_DELAY; stage++) begin
+        time_line_q[stage] <= time_line_q[stage-1];
+      end
+      leave_bound_q <= time_line_q[LEAVE_DELAY-1] + 64'(SLOT_LEAVE_NS);
+    end
+  end
+
+  logic [NUM_PORTS-1:0]                slot_valid_q;
+  logic [NUM_PORTS-1:0][         63:0] slot_start_q;
+  logic [NUM_PORTS-1:0]                leave;
+  logic [NUM_PORTS-1:0][         63:0] hold_end_q;
+  logic [NUM_PORTS-1:0]                hold_q;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] hold_names_q;
+
+  always_comb begin
+    for (int egress = 0; egress < NUM_PORTS; egress++) begin
+      leave[egress] = slot_valid_q[egress] && prot_slot[egress].valid
+          && prot_slot[egress].start_ns != slot_start_q[egress] && slot_start_q[egress] < leave_bound_q;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      slot_valid_q <= '0;
+      slot_start_q <= '0;
+      hold_end_q   <= '0;
+      hold_q       <= '1;
+      hold_names_q <= '1;
+    end else begin
+      for (int egress = 0; egress < NUM_PORTS; egress++) begin
+        slot_valid_q[egress] <= prot_slot[egress].valid;
+        slot_start_q[egress] <= prot_slot[egress].start_ns;
+        hold_q[egress]       <= leave[egress] || hold_end_q[egress] > time_line_q[0];
+        if (leave[egress]) begin
+          hold_end_q[egress]   <= leave_bound_q;
+          hold_names_q[egress] <= names_q[egress] | (hold_q[egress] ? hold_names_q[egress] : '0);
+        end
+      end
+    end
+  end
+
   // REFUSAL PER PORT
   // The next slot of an egress starts no later than its next slot that names
   // the port, so testing it is early but never late.
@@ -64,9 +120,10 @@ module cps_pm_slot
 
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
-      refuse_next[port] = near_q[port];
+      refuse_next[port] = near_q[port] || hold_q[port];
       for (int egress = 0; egress < NUM_PORTS; egress++) begin
-        refuse_next[port] = refuse_next[port] || (near_q[egress] && names_q[egress][port]);
+        refuse_next[port] = refuse_next[port] || (near_q[egress] && names_q[egress][port])
+            || (hold_q[egress] && hold_names_q[egress][port]);
       end
     end
   end

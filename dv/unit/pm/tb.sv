@@ -9,9 +9,14 @@ module tb_pm;
   localparam int HIST = 64;
   localparam int MARGIN_NS = 16;
   localparam int WAKE_HOLD = 8;
+  localparam int BEAT_TAIL = 6;
+  localparam int CREDIT_TAIL = 2;
+  localparam int RESET_TAIL = 8;
+  localparam int LEAVE_NS = 22;
+  localparam int LEAVE_CYCLES = 5;
   localparam int IDLE_RESET = 4096;
   localparam int WINDOW_RESET = 6000;
-  localparam logic [31:0] HDR_VALUE = 32'h0001_000B;
+  localparam logic [31:0] HDR_VALUE = 32'h0001_000B;  // last in the list
   localparam logic [31:0] ID_VALUE = 32'h0180_0002;
   localparam logic [9:0] ADDR_HDR = 10'h080;
   localparam logic [9:0] ADDR_ID = 10'h081;
@@ -32,6 +37,7 @@ module tb_pm;
   int upstream_seen;
   int d3hot_seen;
   int reads_checked;
+  int leaves_seen;
   int gated_edges;
 
   // CLOCK AND RESET
@@ -91,6 +97,8 @@ module tb_pm;
     u64                        slot_start[NUM_PORTS];
     u64                        slot_end[NUM_PORTS];
     logic [7:0]                names[NUM_PORTS];
+    bit                        hold[NUM_PORTS];
+    logic [NUM_PORTS-1:0]      hold_names[NUM_PORTS];
     longint                    last_busy[NUM_PORTS];
     longint                    last_down[NUM_PORTS];
   } record_t;
@@ -99,6 +107,14 @@ module tb_pm;
   longint last_busy[NUM_PORTS];
   longint last_down[NUM_PORTS];
   longint last_wake[NUM_PORTS];
+  longint last_beat[NUM_PORTS];
+  longint last_return[NUM_PORTS];
+  longint last_reset_tail[NUM_PORTS];
+
+  // Hold of the refusal after a slot leaves the look-ahead, in force in the next cycle
+  bit hold_now[NUM_PORTS];
+  logic [NUM_PORTS-1:0] hold_names_now[NUM_PORTS];
+  u64 hold_end[NUM_PORTS];
 
   // Registers as the testbench wrote them, in force from the cycle after the write
   logic [NUM_PORTS-1:0] reg_enable;
@@ -117,15 +133,18 @@ module tb_pm;
   function automatic bit ref_refuse(input int port, input longint m);
     record_t slots;
     record_t timing;
+    record_t held;
     u64 horizon;
     if (hist[(m-1)%HIST].rst || hist[(m-2)%HIST].rst) return 1'b1;
     slots   = at(m - 2);
     timing  = at(m - 3);
+    held    = at(m - 1);
     horizon = timing.rst ? '1 : timing.ptp + u64'(timing.window) + u64'(MARGIN_NS);
     for (int egress = 0; egress < NUM_PORTS; egress++) begin
       if (slots.slot_valid[egress] && slots.slot_start[egress] <= horizon &&
           (egress == port || slots.names[egress][port] || slots.slot_end[egress] <= horizon))
         return 1'b1;
+      if (held.hold[egress] && (egress == port || held.hold_names[egress][port])) return 1'b1;
     end
     return 1'b0;
   endfunction
@@ -144,7 +163,7 @@ module tb_pm;
     bit aspm;
     bit sleep;
     last = at(n - 1);
-    if (last.rst || !last.port_up[port]) return 1'b0;
+    if (last.rst || !last.port_up[port] || !port_up[port]) return 1'b0;
     aspm  = last.enable[port] && ref_idle(port, n - 1, last.idle_time);
     sleep = last.d3hot[port];
     if (!(aspm || sleep) || hist[(n-2)%HIST].busy[port] || hist[(n-2)%HIST].rst) return 1'b0;
@@ -209,10 +228,64 @@ module tb_pm;
     write_pending = 1'b0;
   endfunction
 
-  // A port counts as busy while its receive clock runs
+  // Names of a slot as the refusal of cycle n+1 sees them
+  function automatic logic [NUM_PORTS-1:0] slot_names(input int egress, input longint n);
+    record_t slots;
+    record_t timing;
+    slots  = at(n);
+    timing = at(n - 1);
+    if (slots.rst || timing.rst) return '1;
+    if (slots.slot_end[egress] <= timing.ptp + u64'(timing.window) + u64'(MARGIN_NS)) return '1;
+    return NUM_PORTS'(slots.names[egress]);
+  endfunction
+
+  // A slot leaves in cycle n when its start moves on while it stays valid, and its start
+  // lies before the time of LEAVE_CYCLES earlier plus LEAVE_NS. That sum bounds its end.
+  function automatic bit slot_left(input int egress, input longint n, output u64 bound);
+    record_t now;
+    record_t previous;
+    record_t timing;
+    now    = at(n);
+    previous = at(n - 1);
+    timing = at(n - LEAVE_CYCLES);
+    bound  = timing.ptp + u64'(LEAVE_NS);
+    for (int back = 1; back <= LEAVE_CYCLES; back++) begin
+      if (hist[(n-back)%HIST].rst) return 1'b0;
+    end
+    return previous.slot_valid[egress] && now.slot_valid[egress] &&
+        now.slot_start[egress] != previous.slot_start[egress] && previous.slot_start[egress] < bound;
+  endfunction
+
+  function automatic void step_holds(input longint n);
+    u64 bound;
+    record_t now;
+    record_t previous;
+    now    = at(n);
+    previous = at(n - 1);
+    for (int egress = 0; egress < NUM_PORTS; egress++) begin
+      bit left;
+      bit held;
+      if (now.rst) begin
+        hold_now[egress] = 1'b1;
+        hold_names_now[egress] = '1;
+        hold_end[egress] = 0;
+        continue;
+      end
+      left = slot_left(egress, n, bound);
+      held = hold_now[egress];
+      hold_now[egress] = left || (!previous.rst && hold_end[egress] > previous.ptp);
+      if (left) begin
+        leaves_seen++;
+        hold_names_now[egress] = slot_names(egress, n - 1) | (held ? hold_names_now[egress] : '0);
+        hold_end[egress] = bound;
+      end
+    end
+  endfunction
+
+  // Traffic: busy, a wake, a slice in reset and the tails after a beat, a lone credit
+  // return and a slice reset. A core reset drops the tails.
   function automatic void record(input longint n);
     record_t entry;
-    logic [NUM_PORTS-1:0] rx_clock_en_ref;
     entry.rst        = !rst_n;
     entry.port_up    = port_up;
     entry.rx_wake    = rx_wake;
@@ -223,10 +296,19 @@ module tb_pm;
     entry.window     = reg_window;
     entry.ptp        = ptp_time_ns;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      rx_clock_en_ref[port] = ref_clock_enable(port, n);
-    end
-    entry.busy = busy | rx_clock_en_ref;
-    for (int port = 0; port < NUM_PORTS; port++) begin
+      entry.busy[port] = busy[port] || rx_wake[port] || !port_up[port] || last_beat[port] >= n - BEAT_TAIL ||
+          last_return[port] >= n - CREDIT_TAIL || last_reset_tail[port] >= n - RESET_TAIL;
+      if (!rst_n) begin
+        last_beat[port] = -100;
+        last_return[port] = -100;
+        last_reset_tail[port] = -100;
+      end else begin
+        if (rx_wake[port] && busy[port]) last_beat[port] = n;
+        if (rx_wake[port]) last_return[port] = n;
+        if (!port_up[port]) last_reset_tail[port] = n;
+      end
+      entry.hold[port] = hold_now[port];
+      entry.hold_names[port] = hold_names_now[port];
       if (!rst_n || entry.busy[port]) last_busy[port] = n;
       if (!rst_n || !port_up[port]) last_down[port] = n;
       if (!rst_n) last_wake[port] = -100;
@@ -239,6 +321,7 @@ module tb_pm;
       entry.last_down[port]  = last_down[port];
     end
     hist[n%HIST] = entry;
+    step_holds(n);
     if (acc_valid && acc.write && !entry.rst) begin
       write_pending = 1'b1;
       write_access  = acc;
@@ -447,6 +530,28 @@ module tb_pm;
     expect_equal("request two cycles after busy", l1_req[1], 0);
     first_rise(1, 100, rise);
     expect_equal("second idle rise", rise, busy_cycle + 3 + 20);
+
+    // A lone credit return counts until the counters change at the pins
+    next_wake[1] = 1'b1;
+    tick();
+    next_wake[1] = 1'b0;
+    busy_cycle   = cycle + CREDIT_TAIL;
+    wait_cycles(3);
+    expect_equal("request after a credit return", l1_req[1], 0);
+    first_rise(1, 100, rise);
+    expect_equal("rise after a credit return", rise, busy_cycle + 3 + 20);
+
+    // A beat counts until it is written or its discard reaches the pins
+    next_wake[1] = 1'b1;
+    next_busy[1] = 1'b1;
+    tick();
+    next_wake[1] = 1'b0;
+    next_busy[1] = 1'b0;
+    busy_cycle   = cycle + BEAT_TAIL;
+    wait_cycles(3);
+    expect_equal("request after a beat", l1_req[1], 0);
+    first_rise(1, 100, rise);
+    expect_equal("rise after a beat", rise, busy_cycle + 3 + 20);
     reg_write(ADDR_ENABLE, 32'h0, 4'h1);
     wait_cycles(4);
   endtask
@@ -482,6 +587,17 @@ module tb_pm;
       end
     end
     if (reached < 0) fail("the window never reached the slot");
+
+    // The slot leaves the look-ahead early, and the refusal holds until it has surely ended
+    while (ptp_time_ns < start + 64'd4) tick();
+    set_slot(2, 1'b1, start + 64'd100_000, start + 64'd200_000, 8'h02);
+    wait_cycles(4);
+    expect_equal("egress port just after the slot left", l1_req[2], 0);
+    expect_equal("named ingress just after the slot left", l1_req[1], 0);
+    first_rise(2, 30, rise);
+    if (rise < 0) fail("no request after the slot that left had ended");
+    set_slot(2, 1'b1, start, start + 64'd100_000, 8'h02);
+    wait_cycles(6);
 
     // A horizon inside the window may hide a slot naming any port
     set_slot(2, 1'b1, start, ptp_time_ns + 64'd900, 8'h02);
@@ -672,6 +788,7 @@ module tb_pm;
     upstream_seen = 0;
     d3hot_seen = 0;
     reads_checked = 0;
+    leaves_seen = 0;
     rst_n = 1'b0;
     next_rst_n = 1'b0;
     reg_enable = '0;
@@ -692,6 +809,12 @@ module tb_pm;
       last_busy[port] = 0;
       last_down[port] = 0;
       last_wake[port] = -100;
+      last_beat[port] = -100;
+      last_return[port] = -100;
+      last_reset_tail[port] = -100;
+      hold_now[port] = 1'b1;
+      hold_names_now[port] = '1;
+      hold_end[port] = 0;
     end
     quiet_inputs();
     busy = '0;
@@ -712,10 +835,11 @@ module tb_pm;
     quiet_inputs();
     random_phase();
 
-    $display("tb_pm: %0d cycles, %0d requests (%0d upstream, %0d D3hot), %0d refusals, %0d reads, %0d gated edges",
-             cycle, requests_seen, upstream_seen, d3hot_seen, refusals_seen, reads_checked, gated_edges);
+    $display(
+        "tb_pm: %0d cycles, %0d requests (%0d upstream, %0d D3hot), %0d refusals, %0d slots left, %0d reads, %0d gated edges",
+        cycle, requests_seen, upstream_seen, d3hot_seen, refusals_seen, leaves_seen, reads_checked, gated_edges);
     if (errors != 0 || requests_seen < 100 || refusals_seen < 10 || upstream_seen == 0 || d3hot_seen == 0 ||
-        gated_edges == 0) begin
+        leaves_seen < 10 || gated_edges == 0) begin
       $error("tb_pm: FAILED with %0d errors", errors);
     end else begin
       $display("tb_pm: PASSED");
