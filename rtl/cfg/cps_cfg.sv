@@ -46,7 +46,12 @@ module cps_cfg
     // EGRESS SCHEDULERS
     output cps_tas_pkg::table_cmd_t    sched_cmd   [NUM_PORTS],
     output cps_tas_pkg::sched_cfg_t    sched_cfg   [NUM_PORTS],
-    input  cps_tas_pkg::sched_report_t sched_report[NUM_PORTS]
+    input  cps_tas_pkg::sched_report_t sched_report[NUM_PORTS],
+
+    // POWER MANAGEMENT REGISTERS
+    output logic               pm_acc_valid,
+    output reg_access_t        pm_acc,
+    input  logic        [31:0] pm_rdata
 );
 
   // The port state is read from link_state, and APB protection is not checked. The local sink
@@ -282,9 +287,13 @@ module cps_cfg
       .fault       (fault)
   );
 
+  // POWER MANAGEMENT REGISTERS, outside this unit
+  assign pm_acc_valid = acc_valid;
+  assign pm_acc       = acc;
+
   // READ DATA, only the addressed function drives it
   always_comb begin
-    acc_rdata = vendor_rdata;
+    acc_rdata = vendor_rdata | pm_rdata;
     for (int port = 0; port < NUM_PORTS; port++) begin
       acc_rdata = acc_rdata | func_rdata[port];
     end
