@@ -25,19 +25,28 @@ module cps_ram_1r1w #(
   localparam int ROWS = (DEPTH + MACRO_DEPTH - 1) / MACRO_DEPTH;
   localparam int ROW_W = ROWS > 1 ? $clog2(ROWS) : 1;
 
+  // A depth of 2^n keeps every address, and so every row index, inside its
+  // array, where a read past the end would give x in simulation and any value
+  // in the netlist.
+  if (DEPTH != 2 ** ADDR_W) begin : g_depth_check
+    $error("DEPTH %0d is not a power of two", DEPTH);
+  end
+
   if (USE_MACRO) begin : g_macro
     logic [    PADDED_W-1:0] write_padded;
     logic [    PADDED_W-1:0] row_data         [ROWS];
+    logic [    PADDED_W-1:0] read_padded;
     logic [MACRO_ADDR_W-1:0] macro_write_addr;
     logic [MACRO_ADDR_W-1:0] macro_read_addr;
     logic [       ROW_W-1:0] write_row;
     logic [       ROW_W-1:0] row;
-    logic [       ROW_W-1:0] read_row;
 
     assign write_padded = PADDED_W'(write_data);
 
     // ADDRESS SPLIT
     if (ROWS > 1) begin : g_rows
+      logic [ROW_W-1:0] read_row;
+
       assign write_row = write_addr[ADDR_W-1:MACRO_ADDR_W];
       assign row = read_addr[ADDR_W-1:MACRO_ADDR_W];
       assign macro_write_addr = write_addr[MACRO_ADDR_W-1:0];
@@ -48,10 +57,12 @@ module cps_ram_1r1w #(
           read_row <= row;
         end
       end
+
+      assign read_padded = row_data[read_row];
     end else begin : g_one_row
       assign write_row = '0;
       assign row = '0;
-      assign read_row = '0;
+      assign read_padded = row_data[0];
       assign macro_write_addr = MACRO_ADDR_W'(write_addr);
       assign macro_read_addr = MACRO_ADDR_W'(read_addr);
     end
@@ -94,12 +105,12 @@ module cps_ram_1r1w #(
     end
 
     // READ DATA
-    assign read_data = row_data[read_row][WIDTH-1:0];
+    assign read_data = read_padded[WIDTH-1:0];
 
     if (PADDED_W > WIDTH) begin : g_pad
       logic unused_pad;
 
-      assign unused_pad = ^row_data[read_row][PADDED_W-1:WIDTH];
+      assign unused_pad = ^read_padded[PADDED_W-1:WIDTH];
     end
   end else begin : g_flop
     logic [WIDTH-1:0] words[DEPTH];
