@@ -32,7 +32,8 @@ $(addprefix lint-,$(BUILDS)): lint-%:
 elab: $(addprefix elab-,$(BUILDS))
 
 $(addprefix elab-,$(BUILDS)): elab-%:
-	$(call elab_lint,cps_top,rtl/cps_files.f,$(MACRO_MODELS),$(if $(filter small,$*),+define+CPS_BUILD_SMALL))
+	@mkdir -p build/$*
+	$(call elab_lint,cps_top,rtl/cps_files.f,$(MACRO_MODELS),$(if $(filter small,$*),+define+CPS_BUILD_SMALL),build/$*/elab.log)
 
 # TESTS
 test: $(RESULTS)/model.result $(RESULTS)/encoding.result \
