@@ -56,27 +56,35 @@ module cps_cfg_checker
   default clocking cb @(posedge clk);
   endclocking
 
+  // START-UP
+  // Checkers are not synthesized, so this flag alone may start from its
+  // initializer. It holds every assertion off until reset has been sampled,
+  // because the design's registers start from any value.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   // APB
   apb_ready_in_access :
-  assert property (pready |-> psel && penable);
+  assert property (disable iff (!reset_seen) pready |-> psel && penable);
 
   apb_ready_low_in_reset :
-  assert property (!rst_n |-> !pready);
+  assert property (disable iff (!reset_seen) !rst_n |-> !pready);
 
   apb_access_bounded :
-  assert property (disable iff (!rst_n) psel && !penable |-> ##[1:4] pready);
+  assert property (disable iff (!rst_n || !reset_seen) psel && !penable |-> ##[1:4] pready);
 
   apb_master_holds :
-  assert property (disable iff (!rst_n) psel && penable && !pready |=> psel && penable && $stable(
+  assert property (disable iff (!rst_n || !reset_seen) psel && penable && !pready |=> psel && penable && $stable(
       {paddr, pwrite, pwdata}
   ));
 
   // REGISTER PORT
   one_access_a_cycle :
-  assert property (disable iff (!rst_n) !(apb_grant && link_grant));
+  assert property (disable iff (!rst_n || !reset_seen) !(apb_grant && link_grant));
 
   link_grant_has_space :
-  assert property (disable iff (!pcie_rst_n) link_grant |-> cpl_space);
+  assert property (disable iff (!pcie_rst_n || !reset_seen) link_grant |-> cpl_space);
 
   // LOCAL SINK
   // The crossbar delivers one TLP for every accept, and the credits bound the accepts.
@@ -91,50 +99,52 @@ module cps_cfg_checker
   end
 
   sink_sop_only_between_tlps :
-  assert property (disable iff (!pcie_rst_n) lsink_valid |-> (lsink_sop == !sink_open_q));
+  assert property (disable iff (!pcie_rst_n || !reset_seen) lsink_valid |-> (lsink_sop == !sink_open_q));
 
   for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_sink_cls
     sink_credit_bound :
-    assert property (disable iff (!pcie_rst_n) sink_used[cls] <= SINK_CNT_W'(SINK_ENTRIES));
+    assert property (disable iff (!pcie_rst_n || !reset_seen) sink_used[cls] <= SINK_CNT_W'(SINK_ENTRIES));
   end
 
   sink_np_queue_bound :
-  assert property (disable iff (!pcie_rst_n) np_count <= sink_used[CLS_NP]);
+  assert property (disable iff (!pcie_rst_n || !reset_seen) np_count <= sink_used[CLS_NP]);
 
   sink_accept_counted :
-  assert property (disable iff (!pcie_rst_n) lsink_acc_valid |=> |sink_used);
+  assert property (disable iff (!pcie_rst_n || !reset_seen) lsink_acc_valid |=> |sink_used);
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ur
     ur_request_held :
-    assert property (disable iff (!pcie_rst_n) ur_valid[port] && !ur_ready[port] |=> ur_valid[port] && $stable(
+    assert property (disable iff (!pcie_rst_n || !reset_seen) ur_valid[port] && !ur_ready[port] |=> ur_valid[port] && $stable(
         {ur_hdr[port], ur_port[port]}
     ));
 
     // The local source sends no requests, so a flushed request came from a link.
     ur_from_link_port :
-    assert property (disable iff (!pcie_rst_n) ur_valid[port] |-> ur_port[port] < PORT_W'(NUM_PORTS));
+    assert property (disable iff (!pcie_rst_n || !reset_seen) ur_valid[port] |-> ur_port[port] < PORT_W'(NUM_PORTS));
   end
 
   // LOCAL SOURCE
   source_count_bound :
-  assert property (disable iff (!pcie_rst_n) src_count <= src_reserved && src_reserved <= CPL_CNT_W'(CPL_ENTRIES));
+  assert property (disable iff (!pcie_rst_n || !reset_seen) src_count <= src_reserved && src_reserved <= CPL_CNT_W'(CPL_ENTRIES));
 
   source_push_reserved :
-  assert property (disable iff (!pcie_rst_n) cpl_valid |-> src_count < src_reserved);
+  assert property (disable iff (!pcie_rst_n || !reset_seen) cpl_valid |-> src_count < src_reserved);
 
   source_single_pop :
-  assert property (disable iff (!pcie_rst_n) $onehot0(acc_valid));
+  assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(acc_valid));
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_src_vc
     source_pop_matches_head :
-    assert property (disable iff (!pcie_rst_n) acc_valid[vc] && acc_cls[vc] == CLS_CPL |->
+    assert property (disable iff (!pcie_rst_n || !reset_seen) acc_valid[vc] && acc_cls[vc] == CLS_CPL |->
         src_head_valid && src_head_egress == acc_egress[vc] && src_head_vc == 1'(vc));
 
     cps_desc_t desc;
     assign desc = strm_desc[vc];
 
     source_stream_holds :
-    assert property (disable iff (!pcie_rst_n) strm_valid[vc] && !strm_ready[vc] |=> strm_valid[vc] && $stable(desc));
+    assert property (disable iff (!pcie_rst_n || !reset_seen) strm_valid[vc] && !strm_ready[vc] |=> strm_valid[vc] && $stable(
+        desc
+    ));
   end
 
   logic [NUM_EGRESS*NUM_VC*NUM_CLS-1:0] elig_flat;
@@ -160,10 +170,10 @@ module cps_cfg_checker
 
   // The popped head must not stay eligible while the next head is loaded.
   source_withheld_after_pop :
-  assert property (disable iff (!pcie_rst_n) source_pop |=> elig_flat == '0);
+  assert property (disable iff (!pcie_rst_n || !reset_seen) source_pop |=> elig_flat == '0);
 
   source_one_candidate :
-  assert property (disable iff (!pcie_rst_n) $onehot0(elig_flat));
+  assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(elig_flat));
 
   // Nothing holds a completion back, neither the power state nor fwd_block of its egress.
   logic              head_waiting_q;
@@ -181,12 +191,12 @@ module cps_cfg_checker
   end
 
   source_head_offered :
-  assert property (disable iff (!pcie_rst_n) head_waiting_q |-> cand_elig[head_egress_q][head_vc_q][CLS_CPL]);
+  assert property (disable iff (!pcie_rst_n || !reset_seen) head_waiting_q |-> cand_elig[head_egress_q][head_vc_q][CLS_CPL]);
 
   // A completion is never offered in the cycle after it was queued, so the routing copy of a
   // configuration write has been updated before its completion can be granted.
   source_offer_after_route_copy :
-  assert property (disable iff (!pcie_rst_n) cpl_valid && src_count == '0 |=> elig_flat == '0);
+  assert property (disable iff (!pcie_rst_n || !reset_seen) cpl_valid && src_count == '0 |=> elig_flat == '0);
 
   // ROUTING COPY
   logic out_of_reset_q;
@@ -206,7 +216,7 @@ module cps_cfg_checker
     assign copied_fields = route_bridge[port];
 
     route_copy_one_stage :
-    assert property (disable iff (!pcie_rst_n) out_of_reset_q |-> copied_fields == source_fields_q);
+    assert property (disable iff (!pcie_rst_n || !reset_seen) out_of_reset_q |-> copied_fields == source_fields_q);
   end
 
 endmodule

@@ -11,3 +11,7 @@ lint_off -rule UNUSEDPARAM -file "*rtl/common/cps_pkg.sv" -match "*'SLOT_IDX_W'*
 
 // The arbiter counts its weights in grants, so no unit reads the answer yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cps_grant_if.sv" -match "*'gnt_acc'*"
+
+// Checkers are never synthesized, so the flag that holds their assertions off
+// until the first reset may start from an initializer
+lint_off -rule PROCASSINIT -file "*rtl/*/cps_*_checker.sv" -match "*'reset_seen'*"

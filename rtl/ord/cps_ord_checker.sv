@@ -33,6 +33,14 @@ module cps_ord_checker
     input logic [  CNT_W-1:0] posted_disp   [2 ** PORT_W]
 );
 
+  // START-UP
+  // Checkers are not synthesized, so this flag alone may start from its
+  // initializer. It holds every assertion off until reset has been sampled,
+  // because the design's registers start from any value.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   localparam int IDX_W = $clog2(ENTRIES);
 
   logic deq_sent;
@@ -40,33 +48,33 @@ module cps_ord_checker
 
   // ENQUEUE
   a_enq_entry_range :
-  assert property (@(posedge clk) disable iff (!rst_n) enq_valid |-> int'(enq_entry) < ENTRIES)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) enq_valid |-> int'(enq_entry) < ENTRIES)
   else $error("enqueue of entry %0d outside the VC's %0d entries", enq_entry, ENTRIES);
 
   a_enq_egress_range :
-  assert property (@(posedge clk) disable iff (!rst_n) enq_valid && !enq_bcast |-> int'(enq_egress) < NUM_EGRESS)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) enq_valid && !enq_bcast |-> int'(enq_egress) < NUM_EGRESS)
   else $error("enqueue to egress %0d", enq_egress);
 
   if (!BCAST_EN) begin : g_no_bcast
     a_bcast_upstream_only :
-    assert property (@(posedge clk) disable iff (!rst_n) !(enq_valid && enq_bcast))
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(enq_valid && enq_bcast))
     else $error("broadcast enqueued at a downstream port");
   end
 
   // DEQUEUE
   a_deq_egress_range :
-  assert property (@(posedge clk) disable iff (!rst_n) deq_valid |-> int'(deq_egress) < NUM_EGRESS)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) deq_valid |-> int'(deq_egress) < NUM_EGRESS)
   else $error("dequeue from egress %0d", deq_egress);
 
   a_deq_bcast_pending :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       deq_valid && deq_bcast |-> bcast_valid && (deq_killed || bcast_pending[deq_egress]))
   else $error("broadcast copy to egress %0d that is not pending", deq_egress);
 
   // POSTED COUNTERS: never more posted TLPs queued than entries
   for (genvar e = 0; e < NUM_EGRESS; e++) begin : g_count
     a_posted_bound :
-    assert property (@(posedge clk) disable iff (!rst_n) int'(CNT_W'(posted_enq[e] - posted_disp[e])) <= ENTRIES)
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(CNT_W'(posted_enq[e] - posted_disp[e])) <= ENTRIES)
     else $error("posted counters of egress %0d apart by more than the entries", e);
   end
 
@@ -103,39 +111,39 @@ module cps_ord_checker
       end
 
       a_pop_valid_head :
-      assert property (@(posedge clk) disable iff (!rst_n) popped |-> head_valid[e][c])
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) popped |-> head_valid[e][c])
       else $error("pop of empty queue egress %0d class %0d", e, c);
 
       // A killed head popped unsent must have shown killed the cycle before, so
       // that no grant made from an older eligibility can still be in flight.
       a_killed_pop_waits :
-      assert property (@(posedge clk) disable iff (!rst_n) popped && deq_killed |-> killed && killed_q)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) popped && deq_killed |-> killed && killed_q)
       else $error("killed head of egress %0d class %0d popped without waiting a cycle", e, c);
 
       // ORDERING AT DISPATCH
       if (c == int'(CLS_P)) begin : g_posted
         a_posted_after_bcast :
-        assert property (@(posedge clk) disable iff (!rst_n) popped && deq_sent |-> entry_breached[head])
+        assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) popped && deq_sent |-> entry_breached[head])
         else $error("posted TLP to egress %0d passed a broadcast", e);
 
         a_bcast_after_posted :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
             bcast_copy && deq_sent |-> !(head_valid[e][c] && entry_breached[head]))
         else $error("broadcast copy to egress %0d passed a posted TLP", e);
       end else begin : g_request
         a_request_after_posted :
-        assert property (@(posedge clk) disable iff (!rst_n)
+        assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
             popped && deq_sent |-> entry_preached[head] && entry_breached[head])
         else $error("class %0d TLP to egress %0d passed a posted TLP", c, e);
       end
 
       // ELIGIBILITY
       a_elig_live_head :
-      assert property (@(posedge clk) disable iff (!rst_n) elig[e][c] |-> live_q)
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) elig[e][c] |-> live_q)
       else $error("eligible without a live head, egress %0d class %0d", e, c);
 
       a_elig_masked_after_pop :
-      assert property (@(posedge clk) disable iff (!rst_n) popped_q |-> !elig[e][c])
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) popped_q |-> !elig[e][c])
       else $error("eligible in the cycle after a pop, egress %0d class %0d", e, c);
     end
   end

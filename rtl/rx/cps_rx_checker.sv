@@ -41,6 +41,14 @@ module cps_rx_checker
     input err_kind_e event_kind
 );
 
+  // START-UP
+  // Checkers are not synthesized, so this flag alone may start from its
+  // initializer. It holds every assertion off until reset has been sampled,
+  // because the design's registers start from any value.
+  bit reset_seen = 1'b0;
+
+  always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   function automatic int advertised_hdr(input logic vc, input logic [1:0] cls);
     int table_vc0[NUM_CLS] = '{CRD_PH_VC0, CRD_NPH_VC0, CRD_CPLH_VC0};
     int table_vc1[NUM_CLS] = '{CRD_PH_VC1, CRD_NPH_VC1, CRD_CPLH_VC1};
@@ -55,13 +63,13 @@ module cps_rx_checker
 
   // READY AND CREDIT VALID FOLLOW THE SLICE RESET
   a_ready :
-  assert property (@(posedge clk) !$isunknown(rst_n) |-> rx_ready == rst_n);
+  assert property (@(posedge clk) disable iff (!reset_seen) !$isunknown(rst_n) |-> rx_ready == rst_n);
 
   a_fc_valid :
-  assert property (@(posedge clk) !$isunknown(rst_n) |-> fc_valid == rst_n);
+  assert property (@(posedge clk) disable iff (!reset_seen) !$isunknown(rst_n) |-> fc_valid == rst_n);
 
   a_fc_zero_in_reset :
-  assert property (@(posedge clk) !rst_n |-> {fc_ph, fc_pd, fc_nph, fc_npd, fc_cplh, fc_cpld} == '0);
+  assert property (@(posedge clk) disable iff (!reset_seen) !rst_n |-> {fc_ph, fc_pd, fc_nph, fc_npd, fc_cplh, fc_cpld} == '0);
 
   // LINK LAYER FRAMING
   // These hold the data link layer to its side of the stream rules.
@@ -73,19 +81,19 @@ module cps_rx_checker
   end
 
   a_rx_sop_between_tlps :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_sop |-> !rx_open);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_valid && rx_sop |-> !rx_open);
 
   a_rx_beat_inside_tlp :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_sop |-> rx_open);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_valid && !rx_sop |-> rx_open);
 
   a_rx_nullify_with_eop :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && rx_nullify |-> rx_eop);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_valid && rx_nullify |-> rx_eop);
 
   a_rx_dwen_full :
-  assert property (@(posedge clk) disable iff (!rst_n) rx_valid && !rx_eop |-> rx_dwen == '1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) rx_valid && !rx_eop |-> rx_dwen == '1);
 
   a_rx_dwen_from_lane0 :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       rx_valid && rx_eop |-> rx_dwen != '0 && (rx_dwen & (rx_dwen + BEAT_DW'(1))) == '0);
 
   // WRITE PROTOCOL
@@ -115,64 +123,68 @@ module cps_rx_checker
   end
 
   a_wr_sop_after_end :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_beat.sop |-> !write_open);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_valid && wr_beat.sop |-> !write_open);
 
   a_wr_beat_inside_tlp :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_beat.sop |-> write_open);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_valid && !wr_beat.sop |-> write_open);
 
   a_wr_vc_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_beat.sop |-> wr_vc == write_vc);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_valid && !wr_beat.sop |-> wr_vc == write_vc);
 
   a_wr_vc_desc :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_beat.sop |-> wr_vc == wr_desc.vc);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_valid && wr_beat.sop |-> wr_vc == wr_desc.vc);
 
   a_end_once :
-  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> write_open || (wr_valid && wr_beat.sop));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) end_valid |-> write_open || (wr_valid && wr_beat.sop));
 
   a_end_vc :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       end_valid |-> end_vc == ((wr_valid && wr_beat.sop) ? wr_desc.vc : write_vc));
 
   a_eop_with_end :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_beat.eop == end_valid);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_valid |-> wr_beat.eop == end_valid);
 
   a_wr_dwen_full :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && !wr_beat.eop |-> wr_beat.dwen == '1);
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_valid && !wr_beat.eop |-> wr_beat.dwen == '1);
 
   a_end_status_known :
-  assert property (@(posedge clk) disable iff (!rst_n) end_valid |-> end_status inside {END_GOOD, END_NULL, END_ERR});
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) end_valid |-> end_status inside {END_GOOD, END_NULL, END_ERR});
 
   a_beats_within_length :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       wr_valid |-> beats_after <= ((wr_beat.sop) ? wr_desc.beats : desc_beats));
 
   a_good_end_complete :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       end_valid && end_status == END_GOOD |-> wr_valid && beats_after == (wr_beat.sop ? wr_desc.beats : desc_beats));
 
   // PARITY
   a_lane_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid |-> wr_beat.par == beat_parity(wr_beat.data));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_valid |-> wr_beat.par == beat_parity(
+      wr_beat.data
+  ));
 
   a_desc_parity :
-  assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_beat.sop |-> wr_desc_par == desc_parity(wr_desc));
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_valid && wr_beat.sop |-> wr_desc_par == desc_parity(
+      wr_desc
+  ));
 
   // DESCRIPTOR
   a_desc_egress :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       wr_valid && wr_beat.sop |-> wr_desc.egress <= PORT_W'(LOCAL_PORT) && wr_desc.egress != PORT_W'(PORT));
 
   a_desc_local_action :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       wr_valid && wr_beat.sop && wr_desc.loc_op != LOC_NONE |-> wr_desc.egress == PORT_W'(LOCAL_PORT));
 
   if (PORT != 0) begin : g_downstream
     a_no_bcast_from_downstream :
-    assert property (@(posedge clk) disable iff (!rst_n) wr_valid && wr_beat.sop |-> !wr_desc.bcast);
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) wr_valid && wr_beat.sop |-> !wr_desc.bcast);
   end
 
   a_desc_payload :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       wr_valid && wr_beat.sop |-> wr_desc.len_dw <= LEN_W'(MAX_PAYLOAD_DW));
 
   // CREDITS
@@ -181,10 +193,12 @@ module cps_rx_checker
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
     for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
       a_free_hdr :
-      assert property (@(posedge clk) disable iff (!rst_n) int'(free_hdr[vc][cls]) <= advertised_hdr(1'(vc), 2'(cls)));
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(free_hdr[vc][cls]) <= advertised_hdr(
+          1'(vc), 2'(cls)
+      ));
 
       a_free_data :
-      assert property (@(posedge clk) disable iff (!rst_n) int'(free_data[vc][cls]) <= advertised_data(
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(free_data[vc][cls]) <= advertised_data(
           1'(vc), 2'(cls)
       ));
     end
@@ -192,7 +206,7 @@ module cps_rx_checker
 
   // EVENTS
   a_event_kind :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       event_valid |-> event_kind inside {EV_MALFORMED, EV_UR, EV_RX_OVERFLOW, EV_POISONED, EV_UNEXP_CPL});
 
 endmodule
