@@ -17,7 +17,7 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list)
 UNIT_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/unit_tests.list | cut -d' ' -f1)
 KNOWN_ISSUES := dv/tests/cases/known_issues.list
 
-.PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test vlt-build vlt-test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -67,6 +67,33 @@ $(RESULTS)/unit.%.result:
 	@mkdir -p $(RESULTS) $(OUT)/unit
 	@$(call sim_run,$(SIM_UNIT_FLAGS) $(BUILD_DEFINE) -f $(call unit_list,$*),$(call unit_top,$*),$(SEED),+seed=$(SEED)) \
 	  > $(OUT)/unit/$*.log 2>&1; dv/result.sh $$? $@ $(OUT)/unit/$*.log
+
+# VERILATOR
+# The top-level testbench is built once per build and every test starts from
+# random register values. Results go to a folder of their own for each seed.
+TESTS ?= $(TOP_TESTS)
+VLT_JOBS ?= 2
+VLT_DIR := $(OUT)/vlt
+VLT_BIN := $(VLT_DIR)/obj/tb_top
+VLT_RESULTS := $(VLT_DIR)/seed$(SEED)
+VLT_FLAGS := --binary --assert --x-assign unique --x-initial unique -j $(VLT_JOBS) -CFLAGS -O1
+VLT_INPUTS := $(wildcard rtl/*.f rtl/*/*.sv rtl/lint/waivers.vlt dv/tb/* dv/model/*.sv dv/model/*.h) $(MODEL_C)
+
+vlt-build: $(VLT_BIN)
+
+vlt-test: $(addprefix $(VLT_RESULTS)/vlt.,$(addsuffix .result,$(TESTS)))
+	@dv/summary.sh $(VLT_RESULTS) $(KNOWN_ISSUES)
+
+$(VLT_BIN): $(VLT_INPUTS)
+	@mkdir -p $(VLT_DIR)
+	@echo "VERILATOR $(BUILD) build, log $(VLT_DIR)/build.log"
+	@verilator $(VLT_FLAGS) --top-module tb_top -Mdir $(VLT_DIR)/obj -o tb_top rtl/lint/waivers.vlt $(SIM_SOURCES) \
+	  > $(VLT_DIR)/build.log 2>&1 || { tail -n 40 $(VLT_DIR)/build.log; exit 1; }
+
+$(VLT_RESULTS)/vlt.%.result: $(VLT_BIN)
+	@mkdir -p $(VLT_RESULTS)
+	@$(VLT_BIN) +TEST=$* +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 > $(VLT_RESULTS)/$*.log 2>&1; \
+	  dv/result.sh $$? $@ $(VLT_RESULTS)/$*.log; grep -h '^RESULT' $(VLT_RESULTS)/$*.log || true
 
 # MODEL CHECKING, outside CI
 model:
