@@ -78,6 +78,43 @@ tas     slot-table commit timing, look-ahead and guard band against a
         reference schedule (blocks not yet connected at the top)
 ======= ===================================================================
 
+Verilator runs
+--------------
+
+The top-level testbench also runs under Verilator, which will measure line and
+branch coverage. ``make vlt-test BUILD=small|large SEED=n TESTS="smoke random"``
+builds the testbench once per build in ``build/<build>/vlt`` and runs the
+listed tests (all top-level tests if ``TESTS`` is not given). ``VLT_JOBS``
+sets the number of compile jobs, which is also the number of pieces the model
+is cut into. We compile the model at ``-O1``, which took less than half the
+CPU time of Verilator's default for a slightly slower run:
+
+============ ============================ ================================
+C++ level    compile CPU time, one job    ``random``, small, seed 1
+============ ============================ ================================
+``-Os``      7.2 min (small)              3.1 s
+``-O1``      3.1 min (small), 6.3 min     3.5 s
+             (large)
+``-O0``      1.5 min (small)              20.8 s
+============ ============================ ================================
+
+Every register and every variable without an initializer starts from a random
+value drawn from ``SEED``, and the test itself is seeded with ``SEED`` too, so
+a failure is repeated by the same command. Each run's log and result file go
+to ``build/<build>/vlt/seed<n>``, and the same summary counts them against the
+known-issues list under the names ``vlt.<test>``. CI runs ``smoke`` and
+``random`` in both builds, with the two builds compiled at the same time.
+
+These runs leave out the following:
+
+- The unit testbenches, which run in the simulator only.
+- Coverage itself, which is not collected yet.
+- The first error stops a test, where the simulator counts errors to the end.
+- The macro models' unknown read data after a write becomes a random value,
+  so an access that reads it is caught only by the scoreboards.
+- Verilator accepts the sequence operators ``or``, ``within`` and ``[->n]``
+  without checking them. No checker uses them today.
+
 Models
 ------
 
