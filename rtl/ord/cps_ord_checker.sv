@@ -33,6 +33,8 @@ module cps_ord_checker
     input logic [  CNT_W-1:0] posted_disp   [2 ** PORT_W]
 );
 
+  localparam int IDX_W = $clog2(ENTRIES);
+
   // START-UP
   // Checkers are not synthesized, so this flag alone may start from its
   // initializer. It holds every assertion off until reset has been sampled,
@@ -40,8 +42,6 @@ module cps_ord_checker
   bit reset_seen = 1'b0;
 
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
-
-  localparam int IDX_W = $clog2(ENTRIES);
 
   logic deq_sent;
   assign deq_sent = deq_valid && !deq_killed;
