@@ -98,6 +98,9 @@ C++ level    compile CPU time, one job    ``random``, small, seed 1
 ``-O0``      1.5 min (small)              20.8 s
 ============ ============================ ================================
 
+The model runs on one thread. With ``--threads 2`` the build took as long and
+``random`` ran eight times slower on our shared machine.
+
 Every register and every variable without an initializer starts from a random
 value drawn from ``SEED``, and the test itself is seeded with ``SEED`` too, so
 a failure is repeated by the same command. Each run's log and result file go
