@@ -11,6 +11,16 @@ SIM_UNIT_FLAGS = --timescale 1ns/1ps
 SIM_RANDOM_INIT = --two-state=random:$(SEED) --two-state-module cps_top
 
 # SYNTHESIS LINT
+# A read that can pass the end of an array (SV-276) and an x that can reach
+# two-state logic (SV-217) let simulation and the netlist disagree, so either
+# warning fails the lint. The tool itself exits 0 on warnings.
+ELAB_FATAL := SV-276|SV-217
+
 # The clock gate wrapper holds the design's only latch and stays a black box.
-# $(call elab_lint,TOP,FILELIST,MACRO MODELS,DEFINES)
-elab_lint = gatesyn lint --top $(1) --rules chip --no-latches --blackbox cps_clock_gate $(addprefix --ours ,$(3)) $(4) -f $(2)
+# $(call elab_lint,TOP,FILELIST,MACRO MODELS,DEFINES,LOG)
+elab_lint = gatesyn lint --top $(1) --rules chip --no-latches --blackbox cps_clock_gate $(addprefix --ours ,$(3)) $(4) -f $(2) > $(5) 2>&1; \
+  status=$$?; cat $(5); \
+  if grep -q -E '\[($(ELAB_FATAL))\]' $(5); then \
+    echo "elab: $$(grep -c -E '\[($(ELAB_FATAL))\]' $(5)) warnings of $(ELAB_FATAL), see $(5)"; exit 1; \
+  fi; \
+  exit $$status
