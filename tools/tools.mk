@@ -13,3 +13,11 @@ SIM_RANDOM_INIT = --two-state=random:$(SEED) --two-state-module cps_top
 # SYNTHESIS LINT
 # $(call elab_lint,TOP,FILELIST,MACRO MODELS,DEFINES)
 elab_lint = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix --ours ,$(3)) $(4) -f $(2)
+
+# SYNTHESIS
+# $(call synth_run,TOP,FILELIST,DEFINES,SDC,LIBERTY FILES,DONT USE,OUT)
+synth_run = SYNTH_TOP='$(1)' SYNTH_FILES='$(2)' SYNTH_DEFINES='$(3)' SYNTH_SDC='$(4)' \
+  SYNTH_LIBS='$(5)' SYNTH_DONT_USE='$(6)' SYNTH_OUT='$(7)' SYNTH_THREADS=2 \
+  gatesyn --run-record $(7)/run.json tools/synth.tcl > $(7)/log 2>&1 \
+  || { echo "gatesyn failed, see $(7)/log"; exit 1; }; \
+  tools/synth_summary.py $(7) > $(7)/summary.txt; status=$$?; cat $(7)/summary.txt; exit $$status

@@ -1,0 +1,67 @@
+
+# SETTINGS
+set top $env(SYNTH_TOP)
+set out $env(SYNTH_OUT)
+set sdc $env(SYNTH_SDC)
+set liberty_files $env(SYNTH_LIBS)
+set dont_use $env(SYNTH_DONT_USE)
+set defines $env(SYNTH_DEFINES)
+set threads $env(SYNTH_THREADS)
+
+# File lists hold one source or -f LIST a line, relative to the checkout
+proc list_sources {list_file} {
+  set sources {}
+  set handle [open $list_file]
+  foreach line [split [read $handle] "\n"] {
+    set line [string trim [regsub {//.*|#.*} $line ""]]
+    if {$line eq ""} {
+      continue
+    }
+    if {[lindex $line 0] eq "-f"} {
+      lappend sources {*}[list_sources [lindex $line 1]]
+    } elseif {[string match "+define+*" $line]} {
+      continue
+    } else {
+      lappend sources $line
+    }
+  }
+  close $handle
+  return $sources
+}
+
+# LIBRARIES
+set_thread_count $threads
+foreach liberty $liberty_files {
+  read_liberty $liberty
+}
+foreach pattern $dont_use {
+  set_dont_use -quiet $pattern
+}
+
+# DESIGN
+set rtl_options [list -top $top]
+foreach define $defines {
+  lappend rtl_options -define $define
+}
+read_rtl {*}$rtl_options {*}[list_sources $env(SYNTH_FILES)]
+set_reset_inputs rst_n
+set_design_rules -same_polarity
+read_sdc $sdc
+
+# BUILD
+synthesize
+write_netlist $out/$top.v
+
+# REPORTS
+report_results > $out/results.rpt
+report_estimate -path_count 4 > $out/estimate.rpt
+report_worst_slack -max -digits 1 > $out/worst_slack.rpt
+report_tns -max -digits 1 > $out/tns.rpt
+report_checks -group_path_count 400 -format end -digits 1 > $out/endpoints.rpt
+report_checks -from [all_inputs] -group_path_count 5 -format end -digits 1 > $out/inputs.rpt
+report_checks -to [all_outputs] -group_path_count 5 -format end -digits 1 > $out/outputs.rpt
+report_checks -group_path_count 10 -format full -digits 1 > $out/paths.rpt
+report_cell_usage > $out/cells.rpt
+report_design_area > $out/area.rpt
+report_memories > $out/memories.rpt
+report_check_types -digits 1 > $out/design_rules.rpt
