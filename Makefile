@@ -17,7 +17,7 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list)
 UNIT_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/unit_tests.list | cut -d' ' -f1)
 KNOWN_ISSUES := dv/tests/cases/known_issues.list
 
-.PHONY: all lint elab test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test model synth clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -66,6 +66,22 @@ $(RESULTS)/unit.%.result:
 	@mkdir -p $(RESULTS) $(OUT)/unit
 	@$(call sim_run,$(SIM_UNIT_FLAGS) $(BUILD_DEFINE) -f $(call unit_list,$*),$(call unit_top,$*),$(SEED),+seed=$(SEED)) \
 	  > $(OUT)/unit/$*.log 2>&1; dv/result.sh $$? $@ $(OUT)/unit/$*.log
+
+# SYNTHESIS, outside CI
+# Slow corner of the ASAP7 platform, regular threshold, with the SRAM and
+# register-file macros last because the first library sets the units.
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB := $(ASAP7_DIR)/lib/NLDM
+ASAP7_SLOW := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_, \
+  SEQ_RVT_SS_nldm_220123.lib INVBUF_RVT_SS_nldm_220122.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz)
+ASAP7_MACROS := $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib)
+ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_OUT := $(OUT)/synth
+
+synth:
+	@mkdir -p $(SYNTH_OUT)
+	$(call synth_run,cps_top,rtl/cps_files.f,$(if $(filter small,$(BUILD)),CPS_BUILD_SMALL),syn/cps_top.sdc,$(ASAP7_SLOW) $(ASAP7_MACROS),$(ASAP7_DONT_USE),$(SYNTH_OUT))
 
 # MODEL CHECKING, outside CI
 model:
