@@ -1,4 +1,3 @@
-
 # SETTINGS
 set top $env(SYNTH_TOP)
 set out $env(SYNTH_OUT)
