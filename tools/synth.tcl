@@ -6,6 +6,7 @@ set liberty_files $env(SYNTH_LIBS)
 set dont_use $env(SYNTH_DONT_USE)
 set defines $env(SYNTH_DEFINES)
 set threads $env(SYNTH_THREADS)
+set units $env(SYNTH_UNITS)
 
 # File lists hold one source or -f LIST a line, relative to the checkout
 proc list_sources {list_file} {
@@ -60,6 +61,10 @@ report_checks -group_path_count 400 -format end -digits 1 > $out/endpoints.rpt
 report_checks -from [all_inputs] -group_path_count 5 -format end -digits 1 > $out/inputs.rpt
 report_checks -to [all_outputs] -group_path_count 5 -format end -digits 1 > $out/outputs.rpt
 report_checks -group_path_count 10 -format full -digits 1 > $out/paths.rpt
+foreach unit $units {
+  report_checks -from "*$unit.*" -group_path_count 3 -format end -digits 1 > $out/from_$unit.rpt
+  report_checks -to "*$unit.*" -group_path_count 3 -format end -digits 1 > $out/to_$unit.rpt
+}
 report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_memories > $out/memories.rpt

@@ -83,6 +83,16 @@ for name in ("inputs.rpt", "outputs.rpt"):
     else:
         problems.append(f"{name} lists no path")
 
+print("  worst path from and to each unit's registers:")
+for unit in sys.argv[2:]:
+    for side in ("from", "to"):
+        lines = [l for l in read(f"{side}_{unit}.rpt").splitlines() if l.startswith("Endpoint")]
+        if lines:
+            match = re.match(r"Endpoint (\S+), slack (\S+), from (\S+)", lines[0])
+            print(f"    {side:4} {unit:6} {float(match.group(2)):8.1f}  {match.group(3)}  ->  {match.group(1)}")
+        else:
+            problems.append(f"{side}_{unit}.rpt lists no path")
+
 for problem in problems:
     print(f"ERROR: {problem}")
 if problems:

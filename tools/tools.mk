@@ -4,6 +4,9 @@
 # $(call sim_run,SOURCES,TOP,SEED,PLUSARGS)
 sim_run = poppy sim $(1) --top $(2) --seed $(3) $(4)
 
+# $(call sim_check,SOURCES,TOP): compile and elaborate without running
+sim_check = poppy sim --lint-only $(1) --top $(2)
+
 # Unit testbenches give their delays in nanoseconds
 SIM_UNIT_FLAGS = --timescale 1ns/1ps
 
@@ -15,9 +18,9 @@ SIM_RANDOM_INIT = --two-state=random:$(SEED) --two-state-module cps_top
 elab_lint = gatesyn lint --top $(1) --rules chip --no-latches $(addprefix --ours ,$(3)) $(4) -f $(2)
 
 # SYNTHESIS
-# $(call synth_run,TOP,FILELIST,DEFINES,SDC,LIBERTY FILES,DONT USE,OUT)
+# $(call synth_run,TOP,FILELIST,DEFINES,SDC,LIBERTY FILES,DONT USE,OUT,UNIT INSTANCES)
 synth_run = SYNTH_TOP='$(1)' SYNTH_FILES='$(2)' SYNTH_DEFINES='$(3)' SYNTH_SDC='$(4)' \
-  SYNTH_LIBS='$(5)' SYNTH_DONT_USE='$(6)' SYNTH_OUT='$(7)' SYNTH_THREADS=2 \
+  SYNTH_LIBS='$(5)' SYNTH_DONT_USE='$(6)' SYNTH_OUT='$(7)' SYNTH_UNITS='$(8)' SYNTH_THREADS=2 \
   gatesyn --run-record $(7)/run.json tools/synth.tcl > $(7)/log 2>&1 \
   || { echo "gatesyn failed, see $(7)/log"; exit 1; }; \
-  tools/synth_summary.py $(7) > $(7)/summary.txt; status=$$?; cat $(7)/summary.txt; exit $$status
+  tools/synth_summary.py $(7) $(8) > $(7)/summary.txt; status=$$?; cat $(7)/summary.txt; exit $$status
