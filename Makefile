@@ -17,7 +17,7 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list)
 UNIT_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/unit_tests.list | cut -d' ' -f1)
 KNOWN_ISSUES := dv/tests/cases/known_issues.list
 
-.PHONY: all lint elab test model synth clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test model synth mutants check-top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -78,10 +78,26 @@ ASAP7_SLOW := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_, \
 ASAP7_MACROS := $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib)
 ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
 SYNTH_OUT := $(OUT)/synth
+SYNTH_UNITS := u_rx u_buf u_ord u_tx u_tas u_xbar u_cfg u_rst
 
 synth:
 	@mkdir -p $(SYNTH_OUT)
-	$(call synth_run,cps_top,rtl/cps_files.f,$(if $(filter small,$(BUILD)),CPS_BUILD_SMALL),syn/cps_top.sdc,$(ASAP7_SLOW) $(ASAP7_MACROS),$(ASAP7_DONT_USE),$(SYNTH_OUT))
+	$(call synth_run,cps_top,rtl/cps_files.f,$(if $(filter small,$(BUILD)),CPS_BUILD_SMALL),syn/cps_top.sdc,$(ASAP7_SLOW) $(ASAP7_MACROS),$(ASAP7_DONT_USE),$(SYNTH_OUT),$(SYNTH_UNITS))
+
+# MUTANTS
+# Each row of the table runs on its own copy of the tree in build/mutants.
+MUTANT_JOBS ?= 2
+
+mutants:
+	dv/mutants/run.py --table dv/mutants/mutants.tsv --ci dv/mutants/ci.list --jobs $(MUTANT_JOBS)
+
+# Builds a testbench without running it, so that a mutant that does not build
+# is told apart from one that a test catches.
+check-top:
+	@$(call sim_check,$(SIM_SOURCES),tb_top)
+
+check-unit.%:
+	@$(call sim_check,$(SIM_UNIT_FLAGS) $(BUILD_DEFINE) -f $(call unit_list,$*),$(call unit_top,$*))
 
 # MODEL CHECKING, outside CI
 model:

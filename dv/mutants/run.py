@@ -1,0 +1,154 @@
+#!/usr/bin/env python3
+import argparse
+import shutil
+import subprocess
+import sys
+from concurrent.futures import ThreadPoolExecutor
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+TREE = ["Makefile", "tools", "rtl", "dv"]
+BUILD = "small"
+SEED = "1"
+TIMEOUT_S = 600
+
+
+def copy_tree(target):
+    if target.exists():
+        shutil.rmtree(target)
+    target.mkdir(parents=True)
+    for name in TREE:
+        source = ROOT / name
+        if source.is_dir():
+            shutil.copytree(source, target / name, ignore=shutil.ignore_patterns("__pycache__", "build"))
+        else:
+            shutil.copy2(source, target / name)
+
+
+def apply(target, row):
+    # The old text must still stand on the drawn line; the product is never touched
+    path = target / row["file"]
+    lines = path.read_text().split("\n")
+    index = int(row["line"]) - 1
+    if index >= len(lines) or lines[index].strip() != row["old"]:
+        return False
+    indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
+    lines[index] = indent + row["new"] if row["new"] else ""
+    path.write_text("\n".join(lines))
+    return True
+
+
+def make(target, goal, log):
+    command = ["make", "-C", str(target), goal, f"BUILD={BUILD}", f"SEED={SEED}"]
+    with open(log, "w") as handle:
+        try:
+            return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=TIMEOUT_S).returncode
+        except subprocess.TimeoutExpired:
+            return None
+
+
+def run_test(target, test):
+    # Returns the outcome of one test on one copy: pass, fail, build error or time-out
+    kind, name = test.split(".", 1)
+    check = "check-top" if kind == "top" else f"check-unit.{name}"
+    status = make(target, check, target / "check.log")
+    if status is None:
+        return "time-out", target / "check.log"
+    if status != 0:
+        return "build error", target / "check.log"
+    result = target / "build" / BUILD / "results" / f"{test}.result"
+    status = make(target, f"build/{BUILD}/results/{test}.result", target / "test.log")
+    if status is None:
+        return "time-out", target / "test.log"
+    if not result.is_file():
+        return "no result", target / "test.log"
+    folder = "top" if kind == "top" else "unit"
+    return result.read_text().strip(), target / "build" / BUILD / folder / f"{name}.log"
+
+
+def read_table(path):
+    lines = path.read_text().splitlines()
+    columns = lines[0].split("\t")
+    rows = []
+    for number, line in enumerate(lines[1:], 2):
+        fields = line.split("\t")
+        if len(fields) != len(columns):
+            sys.exit(f"{path}:{number}: {len(fields)} fields, expected {len(columns)}")
+        rows.append(dict(zip(columns, fields)))
+    return rows
+
+
+def read_ci(path):
+    units, rows = set(), set()
+    for line in path.read_text().splitlines():
+        words = line.split("#")[0].split()
+        if len(words) == 2 and words[0] in ("unit", "row"):
+            (units if words[0] == "unit" else rows).add(words[1])
+        elif words:
+            sys.exit(f"{path}: cannot read '{line}'")
+    return units, rows
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--table", type=Path, required=True)
+    parser.add_argument("--ci", type=Path, required=True)
+    parser.add_argument("--jobs", type=int, default=2)
+    parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("ids", nargs="*", help="rows to run; all by default")
+    args = parser.parse_args()
+
+    rows = read_table(args.table)
+    if args.ids:
+        rows = [row for row in rows if row["id"] in args.ids]
+    ci_units, ci_rows = read_ci(args.ci)
+
+    # BASELINE
+    baseline = {}
+    tests = sorted({row["test"] for row in rows})
+
+    def base(test):
+        target = args.out / f"base_{test}"
+        copy_tree(target)
+        return test, run_test(target, test)
+
+    with ThreadPoolExecutor(args.jobs) as pool:
+        for test, (outcome, log) in pool.map(base, tests):
+            baseline[test] = outcome
+            print(f"baseline {test}: {outcome} ({log.relative_to(ROOT)})", flush=True)
+
+    # MUTANTS
+    def mutant(row):
+        target = args.out / row["id"]
+        copy_tree(target)
+        if not apply(target, row):
+            return row, "line gone", None
+        if baseline[row["test"]] != "pass":
+            return row, "test fails unmutated", None
+        outcome, log = run_test(target, row["test"])
+        verdict = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
+        return row, verdict, log
+
+    failures = 0
+    report = ["id\tunit\tkind\ttest\tci\tresult\tlog"]
+    with ThreadPoolExecutor(args.jobs) as pool:
+        for row, verdict, log in pool.map(mutant, rows):
+            in_ci = row["unit"] in ci_units or row["id"] in ci_rows
+            shown = log.relative_to(ROOT) if log else "-"
+            report.append("\t".join([row["id"], row["unit"], row["kind"], row["test"],
+                                     "yes" if in_ci else "no", verdict, str(shown)]))
+            print(f"{row['id']:7} {row['unit']:5} {row['test']:12} {'ci' if in_ci else '  '} {verdict}", flush=True)
+            if in_ci and verdict != "killed":
+                failures += 1
+
+    (args.out / "report.tsv").write_text("\n".join(report) + "\n")
+    verdicts = [line.split("\t")[5] for line in report[1:]]
+    print(f"{verdicts.count('killed')} killed, {verdicts.count('survived')} survived, "
+          f"{len(verdicts) - verdicts.count('killed') - verdicts.count('survived')} not run to a verdict")
+    if failures:
+        print(f"FAILED: {failures} row(s) in CI not killed")
+        sys.exit(1)
+
+
+if __name__ == "__main__":
+    main()
