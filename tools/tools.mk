@@ -24,3 +24,8 @@ synth_run = SYNTH_TOP='$(1)' SYNTH_FILES='$(2)' SYNTH_DEFINES='$(3)' SYNTH_SDC='
   gatesyn --run-record $(7)/run.json tools/synth.tcl > $(7)/log 2>&1 \
   || { echo "gatesyn failed, see $(7)/log"; exit 1; }; \
   tools/synth_summary.py $(7) $(8) > $(7)/summary.txt; status=$$?; cat $(7)/summary.txt; exit $$status
+
+# LAYOUT
+# $(call pnr_run,CONFIG,FOLDER,NETLIST,SDC): the stock OpenROAD flow scripts on laypnr
+pnr_run = cd $(2) && CPS_NETLIST=$(3) CPS_SDC=$(4) $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(1) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=2
