@@ -17,7 +17,7 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list)
 UNIT_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/unit_tests.list | cut -d' ' -f1)
 KNOWN_ISSUES := dv/tests/cases/known_issues.list
 
-.PHONY: all lint elab test model synth mutants check-top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test model synth synth-check pnr mutants check-top clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -83,6 +83,22 @@ SYNTH_UNITS := u_rx u_buf u_ord u_tx u_tas u_xbar u_cfg u_rst
 synth:
 	@mkdir -p $(SYNTH_OUT)
 	$(call synth_run,cps_top,rtl/cps_files.f,$(if $(filter small,$(BUILD)),CPS_BUILD_SMALL),syn/cps_top.sdc,$(ASAP7_SLOW) $(ASAP7_MACROS),$(ASAP7_DONT_USE),$(SYNTH_OUT),$(SYNTH_UNITS))
+
+# Port delays and an independent timing of the netlist with OpenSTA
+synth-check:
+	@CHECK_LIBS='$(ASAP7_SLOW) $(ASAP7_MACROS)' CHECK_NETLIST=$(SYNTH_OUT)/cps_top.v CHECK_SDC=syn/cps_top.sdc \
+	  sta -no_init -exit syn/check_ports.tcl > $(SYNTH_OUT)/check_ports.log 2>&1 || exit 1; \
+	  grep -v '^Warning 1212' $(SYNTH_OUT)/check_ports.log | sed -n '/^\(Warning: There\|wns\)/,$$p' | head -40; \
+	  ! grep -q '^Warning: There' $(SYNTH_OUT)/check_ports.log && ! grep -q 'slack min INF' $(SYNTH_OUT)/check_ports.log
+
+# LAYOUT, outside CI
+# The stock OpenROAD flow from the netlist of make synth, settings in syn/config.mk
+PNR_OUT := $(OUT)/pnr
+
+pnr:
+	@test -s $(SYNTH_OUT)/cps_top.v || { echo "no netlist: run make synth BUILD=$(BUILD) first"; exit 1; }
+	@mkdir -p $(PNR_OUT)
+	$(call pnr_run,$(CURDIR)/syn/config.mk,$(PNR_OUT),$(CURDIR)/$(SYNTH_OUT)/cps_top.v,$(CURDIR)/syn/cps_top.sdc)
 
 # MUTANTS
 # Each row of the table runs on its own copy of the tree in build/mutants.

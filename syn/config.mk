@@ -1,0 +1,26 @@
+export DESIGN_NAME = cps_top
+export PLATFORM = asap7
+
+# Netlist and constraints from the Makefile's pnr target
+export SYNTH_NETLIST_FILES = $(CPS_NETLIST)
+export SDC_FILE = $(CPS_SDC)
+
+# MACROS
+CPS_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeram7_64x28 \
+  fakeregfile_64x64 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(CPS_MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(CPS_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# CORNERS
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# FLOORPLAN
+export CORE_UTILIZATION = 40
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY = 0.55
