@@ -17,7 +17,8 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list)
 UNIT_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/unit_tests.list | cut -d' ' -f1)
 KNOWN_ISSUES := dv/tests/cases/known_issues.list
 
-.PHONY: all lint elab test vlt-build vlt-test model clean $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
+.PHONY: all lint elab test vlt-build vlt-test model synth synth-check pnr mutants check-top clean \
+  $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
 
@@ -94,6 +95,53 @@ $(VLT_RESULTS)/vlt.%.result: $(VLT_BIN)
 	@mkdir -p $(VLT_RESULTS)
 	@$(VLT_BIN) +TEST=$* +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 > $(VLT_RESULTS)/$*.log 2>&1; \
 	  dv/result.sh $$? $@ $(VLT_RESULTS)/$*.log; grep -h '^RESULT' $(VLT_RESULTS)/$*.log || true
+# SYNTHESIS, outside CI
+# Slow corner of the ASAP7 platform, regular threshold, with the SRAM and
+# register-file macros last because the first library sets the units.
+ASAP7_DIR := $(FLOW_HOME)/platforms/asap7
+ASAP7_LIB := $(ASAP7_DIR)/lib/NLDM
+ASAP7_SLOW := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_, \
+  SEQ_RVT_SS_nldm_220123.lib INVBUF_RVT_SS_nldm_220122.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
+  AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz)
+ASAP7_MACROS := $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib)
+ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+SYNTH_OUT := $(OUT)/synth
+SYNTH_UNITS := u_rx u_buf u_ord u_tx u_tas u_xbar u_cfg u_rst
+
+synth:
+	@mkdir -p $(SYNTH_OUT)
+	$(call synth_run,cps_top,rtl/cps_files.f,$(if $(filter small,$(BUILD)),CPS_BUILD_SMALL),syn/cps_top.sdc,$(ASAP7_SLOW) $(ASAP7_MACROS),$(ASAP7_DONT_USE),$(SYNTH_OUT),$(SYNTH_UNITS))
+
+# Port delays and an independent timing of the netlist with OpenSTA
+synth-check:
+	@CHECK_LIBS='$(ASAP7_SLOW) $(ASAP7_MACROS)' CHECK_NETLIST=$(SYNTH_OUT)/cps_top.v CHECK_SDC=syn/cps_top.sdc \
+	  sta -no_init -exit syn/check_ports.tcl > $(SYNTH_OUT)/check_ports.log 2>&1 || exit 1; \
+	  grep -v '^Warning 1212' $(SYNTH_OUT)/check_ports.log | sed -n '/^\(Warning: There\|wns\)/,$$p' | head -40; \
+	  ! grep -q '^Warning: There' $(SYNTH_OUT)/check_ports.log && ! grep -q 'slack min INF' $(SYNTH_OUT)/check_ports.log
+
+# LAYOUT, outside CI
+# The stock OpenROAD flow from the netlist of make synth, settings in syn/config.mk
+PNR_OUT := $(OUT)/pnr
+
+pnr:
+	@test -s $(SYNTH_OUT)/cps_top.v || { echo "no netlist: run make synth BUILD=$(BUILD) first"; exit 1; }
+	@mkdir -p $(PNR_OUT)
+	$(call pnr_run,$(CURDIR)/syn/config.mk,$(PNR_OUT),$(CURDIR)/$(SYNTH_OUT)/cps_top.v,$(CURDIR)/syn/cps_top.sdc)
+
+# MUTANTS
+# Each row of the table runs on its own copy of the tree in build/mutants.
+MUTANT_JOBS ?= 2
+
+mutants:
+	dv/mutants/run.py --table dv/mutants/mutants.tsv --ci dv/mutants/ci.list --jobs $(MUTANT_JOBS)
+
+# Builds a testbench without running it, so that a mutant that does not build
+# is told apart from one that a test catches.
+check-top:
+	@$(call sim_check,$(SIM_SOURCES),tb_top)
+
+check-unit.%:
+	@$(call sim_check,$(SIM_UNIT_FLAGS) $(BUILD_DEFINE) -f $(call unit_list,$*),$(call unit_top,$*))
 
 # MODEL CHECKING, outside CI
 model:

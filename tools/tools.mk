@@ -4,6 +4,9 @@
 # $(call sim_run,SOURCES,TOP,SEED,PLUSARGS)
 sim_run = poppy sim $(1) --top $(2) --seed $(3) $(4)
 
+# $(call sim_check,SOURCES,TOP): compile and elaborate without running
+sim_check = poppy sim --lint-only $(1) --top $(2)
+
 # Unit testbenches give their delays in nanoseconds
 SIM_UNIT_FLAGS = --timescale 1ns/1ps
 
@@ -24,3 +27,16 @@ elab_lint = gatesyn lint --top $(1) --rules chip --no-latches --blackbox cps_clo
     echo "elab: $$(grep -c -E '\[($(ELAB_FATAL))\]' $(5)) warnings of $(ELAB_FATAL), see $(5)"; exit 1; \
   fi; \
   exit $$status
+
+# SYNTHESIS
+# $(call synth_run,TOP,FILELIST,DEFINES,SDC,LIBERTY FILES,DONT USE,OUT,UNIT INSTANCES)
+synth_run = SYNTH_TOP='$(1)' SYNTH_FILES='$(2)' SYNTH_DEFINES='$(3)' SYNTH_SDC='$(4)' \
+  SYNTH_LIBS='$(5)' SYNTH_DONT_USE='$(6)' SYNTH_OUT='$(7)' SYNTH_UNITS='$(8)' SYNTH_THREADS=2 \
+  gatesyn --run-record $(7)/run.json tools/synth.tcl > $(7)/log 2>&1 \
+  || { echo "gatesyn failed, see $(7)/log"; exit 1; }; \
+  tools/synth_summary.py $(7) $(8) > $(7)/summary.txt; status=$$?; cat $(7)/summary.txt; exit $$status
+
+# LAYOUT
+# $(call pnr_run,CONFIG,FOLDER,NETLIST,SDC): the stock OpenROAD flow scripts on laypnr
+pnr_run = cd $(2) && CPS_NETLIST=$(3) CPS_SDC=$(4) $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(1) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=2
