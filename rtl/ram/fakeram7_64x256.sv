@@ -9,15 +9,14 @@ module fakeram7_64x256 (
 );
   logic [255:0] words[64];
 
-  // Read data is registered and holds while the macro is idle. A write leaves
-  // it unknown, because the macro has no defined read-during-write output.
+  // Read data is registered and holds while the macro is idle. A write cycle
+  // also reads the word before the write, as the platform's own view of the
+  // macro orders them, so no unknown value reaches the two-state logic.
   always_ff @(posedge clk) begin
     if (ce_in) begin
+      rd_out <= words[addr_in];
       if (we_in) begin
         words[addr_in] <= wd_in;
-        rd_out <= 'x;
-      end else begin
-        rd_out <= words[addr_in];
       end
     end
   end

@@ -21,14 +21,17 @@ module fakeregfile_64x64 (
 
   // READ PORT
   // Read data is registered and holds while ren_in is low. A read of the word
-  // being written in the same cycle gives unknown data.
+  // being written in the same cycle gives the old word and must never be
+  // issued, so it stops the simulation.
   always_ff @(posedge rclk) begin
     if (ren_in) begin
-      if (wen_in && waddr_in == raddr_in) begin
-        rdata_out <= 'x;
-      end else begin
-        rdata_out <= words[raddr_in];
-      end
+      rdata_out <= words[raddr_in];
+    end
+  end
+
+  always @(posedge rclk) begin
+    if (ren_in && wen_in && waddr_in == raddr_in) begin
+      $error("read of the word being written");
     end
   end
 endmodule
