@@ -339,10 +339,17 @@ reset, taken when its link goes down.
 - A core reset raises ``link_rst_req`` on every port. It stays high until the
   port reports ``link_state`` down, and the slice stays in reset until then.
 - A downstream port whose link is down (``link_state`` 0) has its ingress
-  slice in reset. TLPs it had received and not yet sent are discarded. A TLP
-  it was sending to another port ends with ``tx_nullify`` there. TLPs queued
-  to it are flushed: posted requests and completions are discarded, and
-  non-posted requests are completed by the switch with UR.
+  slice in reset. TLPs queued to it are flushed: posted requests and
+  completions are discarded, and non-posted requests are completed by the
+  switch with UR.
+- A TLP that a port had received whole (its eop taken without nullify)
+  before its link went down may still leave at its egress port whole and
+  good, or end there with ``tx_nullify``, or be discarded. Which of the three
+  depends on how far it had moved into its egress port. It never leaves
+  partly. A TLP whose eop had not been taken never leaves as good: it ends
+  with ``tx_nullify`` if its sop had been taken on ``tx_*``, and is discarded
+  otherwise. A non-posted request from the down port is never completed by
+  the switch.
 - The upstream link going down is a hot reset of the switch: every slice is
   reset, every downstream port's ``link_rst_req`` is raised, and every
   configuration register returns to its reset value except the sticky AER
