@@ -368,20 +368,34 @@ high, and ``l1_ack`` is high exactly while ``link_state`` reports L1. When
 a port in L1 waits in the switch until the link is back and ``tx_ready`` is
 high again.
 
-A port has traffic in a cycle when a beat arrives on its RX stream, when the
-switch holds a TLP that it received (queued, being written or being sent),
-when credits of such a TLP are being returned, when any queue of the switch
-holds a TLP for it, or when a TLP for it is in the crossbar, in its egress
-buffer or on its TX stream. It also has traffic for eight cycles after an RX
-beat or a credit return, and for eight cycles after its slice leaves reset,
-while its receive pipeline settles. A port requests L1 while all of the
-following hold:
+A port has traffic in a cycle when its pins show it, or when the switch is
+still working on it:
+
+- a beat arrives on its RX stream or leaves on its TX stream;
+- its ``rx_fc_*`` counters change;
+- the switch holds a TLP that it received (in the receive pipeline, being
+  written, queued or being sent), or any queue of the switch holds a TLP for
+  it, or a TLP for it is in the crossbar, in its egress buffer or on its TX
+  stream;
+- the six cycles after an RX beat, in which the beat reaches the buffer
+  write or its discard reaches the counters;
+- the two cycles after the buffer frees a received TLP, after which its
+  credits show in the counters;
+- its slice is in reset, and the eight cycles after the reset while the
+  receive pipeline settles.
+
+Once every TLP of a port has left the switch, its last cycle with traffic
+is thus the last cycle in which its pins show traffic, the counters included.
+The counters count because the data link layer must send the UpdateFC before
+it enters L1. A nullified TLP returns no credits, so after its last beat the
+port has traffic for the six cycles of the receive pipeline only. A port
+requests L1 while all of the following hold:
 
 - its slice is out of reset;
 - it has had no traffic for IDLE_TIME cycles and its L1_ENABLE bit is set,
   or its function is in D3hot and it had no traffic two cycles before;
-- no protected slot that uses the port starts within the L1 window, as
-  described below;
+- no protected slot that uses the port is near or running, as described
+  below;
 - for the upstream port, every downstream port's ``link_state`` is L1 or
   down.
 
@@ -401,13 +415,45 @@ the window of ``ptp_time_ns`` and the egress is the port itself, the slot or
 the one after it names the port as ingress, or the schedule's look-ahead ends
 within the window, so that a later slot may name any port. ``l1_req`` is then
 low from the fourth cycle after the first cycle in which ``ptp_time_ns`` plus
-the window reaches the slot's start, until the slot has ended. Only egresses
-with the schedule enabled and a table active or pending have protected slots.
+the window reaches the slot's start. It stays low in every cycle in which
+``ptp_time_ns`` is below the slot's end, and the refusal ends at most five
+cycles after the first cycle in which ``ptp_time_ns`` reaches the end. Only
+egresses with the schedule enabled and a table active or pending have
+protected slots.
 
-While a slice is in reset its ``l1_req`` is low, and the traffic counted
-after the reset keeps it low for at least ten more cycles. A core reset or a hot reset clears every request and returns the
+``l1_req`` is low in every cycle in which the port's ``rx_fc_valid`` is low,
+and the traffic counted after a slice reset keeps it low for at least ten
+more cycles. A core reset or a hot reset clears every request and returns the
 power management registers to their reset values, which leave L1 disabled on
-every port.
+every port. After ``rst_n`` falls, they hold their reset values from the
+second rising edge of ``clk``.
+
+The figures that bound power management at the pins are these.
+
+=============================================== ==========================================
+bound                                           cycles
+=============================================== ==========================================
+``rx_clock_en`` of a slice after the last cycle at most 8 (at most 6 after a change of
+in which its pins show traffic                  the counters)
+``l1_req`` back after a protected slot ends,    at most 5
+counted from the first cycle in which
+``ptp_time_ns`` reaches the end
+``l1_req`` of the upstream port low, after the  2
+first cycle with a downstream ``link_state``
+neither L1 nor down
+L1_ENABLE or IDLE_TIME write to ``l1_req``,     2
+counted from the cycle in which the register
+port serves the write
+L1_WINDOW write to ``l1_req``, counted the same 5
+way
+=============================================== ==========================================
+
+The register port serves an APB write in its setup cycle, or in the next
+cycle when a configuration request from the link takes the port first, so
+every power register write has acted on ``l1_req`` by the second cycle after
+``pready``.
+The slot figure assumes that ``ptp_time_ns`` advances by at most 2 ns a
+cycle.
 
 Parity and errors
 -----------------

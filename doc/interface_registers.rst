@@ -317,7 +317,7 @@ offset bits         type   reset    field
 ====== ============ ====== ======== =====================================================
 0x140  15:0         RO     000B     Extended Capability ID
 0x140  19:16        RO     1        Capability Version
-0x140  31:20        RO     000      Next Capability Offset
+0x140  31:20        RO     200      Next Capability Offset
 0x144  15:0         RO     0001     VSEC ID
 0x144  19:16        RO     0        VSEC Revision
 0x144  31:20        RO     0C0      VSEC Length in bytes
@@ -349,10 +349,9 @@ Power management registers
 ~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 In function 0 only, as a second vendor-specific extended capability at
-0x200. The vendor capability at 0x140 does not link to it yet (its Next
-Capability Offset reads 000), so software reaches it at this fixed offset.
-Every register here is reset by ``rst_n`` and by a hot reset. Their use is
-given in the Link power management section.
+0x200, to which the Next Capability Offset of the vendor capability at 0x140
+links. Every register here is reset by ``rst_n`` and by a hot reset. Their
+use is given in the Link power management section.
 
 ====== ============ ====== ======== =====================================================
 offset bits         type   reset    field
@@ -370,7 +369,7 @@ offset bits         type   reset    field
 0x214  N-1:0        RO     0        L1_REQ: ``l1_req`` of port ``p``
 0x214  N+7:8        RO     0        IN_L1: ``l1_ack`` of port ``p``
 0x214  N+15:16      RO     --       REFUSED: a protected slot that uses port ``p``
-                                    starts within the L1 window
+                                    is within the L1 window or still running
 0x214  N+23:24      RO     --       IDLE: port ``p`` has had no traffic for IDLE_TIME
                                     cycles
 ====== ============ ====== ======== =====================================================

@@ -301,7 +301,9 @@ Power
 
 ``cps_pm`` runs one idle timer, one L1 request and one receive clock enable
 per port. ``cps_pm_activity`` in ``cps_top`` gathers each port's traffic
-(``busy``) from signals that already exist between the units.
+from signals that already exist between the units. It gives ``cps_pm`` two
+bits a port: ``rx_wake`` for an RX beat or a credit return, and ``busy`` for
+an RX beat or any traffic held in the switch.
 
 - On the ingress side, ``rx_valid``, the ingress write (``wr_valid``,
   ``end_valid``), credit returns (``ret_hdr``, ``ret_data``), any VOQ or
@@ -315,20 +317,41 @@ A TLP between the pop from its VOQ and its first beat at the crossbar shows
 only as the stream's or the grant's valid. A gap of a cycle there only delays
 the fall of ``l1_req``, because the TLP shows again before it needs the link.
 
-A received TLP crosses ``cps_rx`` for four cycles before its buffer write
-shows in ``busy``, so ``cps_pm`` also counts a port as busy while its
-receive clock enable (below) is high.
+A credit return is left out of ``busy``, so ``rx_wake`` without ``busy``
+is a lone credit return and ``rx_wake`` with ``busy`` is a beat. When a
+return meets held traffic, only the return is reported for that cycle, and
+the held traffic shows again in the next one. ``cps_pm`` extends each kind
+by a settle counter per port, loaded as follows.
 
-The request path has fixed latencies. ``busy`` is registered, so the idle
+========================== ======= ==================================================
+event                      cycles  covers
+========================== ======= ==================================================
+RX beat                    6       four cycles to the buffer write, or six to a
+                                   discard at the ``rx_fc_*`` counters
+lone credit return         2       the give and allocated registers of
+                                   ``cps_rx_credit`` before the counters change
+slice in reset             8       the receive pipeline settling after the reset
+========================== ======= ==================================================
+
+The counter keeps the larger of its remaining count and a new load, and a
+core reset clears it. A port has traffic while ``busy``, ``rx_wake`` or
+the counter is set, or while its slice is in reset.
+
+The request path has fixed latencies. The traffic is registered, so the idle
 counter of cycle ``n`` counts the quiet cycles up to ``n - 2`` and is cleared
 by a cycle with the slice in reset. The request of cycle ``n`` is registered
 from cycle ``n - 1``:
 
 - ``l1_req[p]`` is high when, in cycle ``n - 1``, the slice is out of reset,
-  ``busy`` was low in ``n - 2``, no refusal is in force, and either
+  there was no traffic in ``n - 2``, no refusal is in force, and either
   L1_ENABLE and a counter at or above IDLE_TIME, or D3hot;
 - for port 0, every downstream ``link_state`` of cycle ``n - 2`` is L1 or
-  down.
+  down;
+- the slice is out of reset in cycle ``n`` itself. The registered request is
+  ANDed with ``slice_rst_n`` at the output, because ``rx_fc_valid`` falls in
+  the first cycle of a slice reset.
+
+PM_STATUS shows the request after that AND.
 
 ``cps_pm_slot`` builds the refusal in three registered stages: the horizon
 ``ptp_time_ns + L1_WINDOW + 16``, one start and one horizon comparison per
@@ -337,6 +360,23 @@ egress, and the OR over egresses per port. The refusal in force in cycle
 ``m - 3``. Each 64-bit comparison has a cycle of its own to meet the clock.
 Every stage resets to refusing, so no request can slip through before the
 pipeline holds a real comparison.
+
+A slot leaves ``prot_slot`` up to 22 ns before its end, so the refusal of
+its egress and of the ports it names is held after it leaves. The look-ahead
+drops a slot in the fifth cycle after a ``ptp_time_ns`` value plus 22 ns has
+reached the slot's end. ``cps_pm_slot`` sees the leave as a start that moves
+on while ``prot_slot`` stays valid, with the old start below the leave
+bound, which is ``ptp_time_ns`` of five cycles before plus 22 ns. That bound
+is never below the slot's end and at most one ``ptp_time_ns`` step above it.
+The egress keeps the bound and the names, and the hold stays in force while
+the bound is above ``ptp_time_ns`` of the cycle before. The hold joins the
+OR over egresses with the near slots.
+
+The five cycles are the look-ahead's latency from ``ptp_time_ns`` through
+``cps_tas_common``, the walk retire, the look-ahead register and
+``prot_slot``. If that path became shorter, the bound could fall below the
+end, so a change there must change ``SLOT_LEAVE_CYCLES`` too. A longer path
+only keeps the refusal longer.
 
 Receive clock gates
 ~~~~~~~~~~~~~~~~~~~
