@@ -4,6 +4,7 @@
 #include <string.h>
 
 #include "cps_model_int.h"
+#include "cps_sched.h"
 
 cm_state_t cm;
 
@@ -68,6 +69,7 @@ int cm_model_init(int small_build, int seed) {
   cm_cfg_reset(0);
   cm_versions_reset();
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
+  cm_sched_init(cm.nports, cm.small);
   return 0;
 }
 
@@ -80,6 +82,7 @@ void cm_model_core_reset(void) {
   cm.upstream_down = 0;
   cm_versions_reset();
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
+  cm_sched_reset();
   note_reset_event(cm.now);
 }
 
@@ -91,6 +94,7 @@ void cm_model_hot_reset(cm_cycle_t cycle) {
   cm_cfg_reset(1);
   cm_versions_reset();
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
+  cm_sched_reset();
   note_reset_event(cycle);
 }
 
@@ -276,6 +280,7 @@ static cm_exp_t *local_config(int port, const cps_tlp_t *tlp, const uint32_t *dw
     uint32_t data = ndw > 3 ? cm_bswap(dw[3]) : 0;
     if (tlp->kind == CPS_KIND_CFGWR0 && fn == 0) cm.capture_id = tlp->target_id & 0xfff8u;
     cm_cfg_write(fn, (int)tlp->reg_addr, data, tlp->first_be, 0, sop, CM_INF, id);
+    if (cm_sched_register(fn, (int)tlp->reg_addr)) cm_sched_link_write((int)tlp->reg_addr, data, tlp->first_be, eop, id);
     if (cm_cfg_routing_offset(fn, (int)tlp->reg_addr)) cm_versions_push(sop, CM_INF, id);
     n = build_completion(out, tlp, CPS_CPL_SC, fn, 0, 0);
     exp->on_match = CM_ON_CFG_WRITE;
@@ -287,6 +292,11 @@ static cm_exp_t *local_config(int port, const cps_tlp_t *tlp, const uint32_t *dw
     exp->read_seq = cm_journal_mark();
     exp->read_link_mark = id - 1;
     exp->on_match = CM_ON_CFG_READ;
+    if (cm_sched_register(fn, (int)tlp->reg_addr)) {
+      /* schedule registers are predicted for APB reads only */
+      exp->on_match = CM_ON_NONE;
+      cm.unmodelled_reads++;
+    }
     n = build_completion(out, tlp, CPS_CPL_SC, fn, 1, cm_bswap(exp->read_predicted));
     cm_exp_add_option(exp, 0, out, n, care);
     describe(exp, out, n, "configuration completion");
@@ -622,7 +632,10 @@ int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t
   if (exp->write_id) {
     cm_versions_close(exp->write_id, sop);
     cm_journal_close(exp->write_id, sop);
+    cm_sched_link_close(exp->write_id, sop);
   }
+  cm_sched_departure(port, exp->src, exp->vc, (int)((dw[0] >> 20) & 7), ndw, nullified, sop, eop, exp->rx_sop,
+                     exp->rx_eop);
   if (exp->on_match == CM_ON_CFG_READ && !nullified && ndw >= 4) {
     char what[96];
     snprintf(what, sizeof(what), "configuration read completion at cycle %lld", eop);

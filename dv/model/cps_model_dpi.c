@@ -2,6 +2,7 @@
 
 #include "cps_model.h"
 #include "cps_model_int.h"
+#include "cps_sched.h"
 
 /* OPEN ARRAYS */
 static uint32_t *load(const svOpenArrayHandle handle, int count) {
@@ -33,14 +34,28 @@ void cm_port_down(int port, long long cycle) { cm_model_port_down(port, cycle); 
 
 void cm_port_up(int port, long long cycle) { cm_model_port_up(port, cycle); }
 
-/* REGISTERS */
+/* REGISTERS
+ * The register port serves an APB access three cycles before its pready. */
+static int sched_address(int addr) {
+  return !((addr >> 15) & 1) && cm_sched_register((addr >> 12) & 7, addr & 0xffc);
+}
+
 void cm_apb_write(int addr, int data, int strb, long long cycle) {
   cm_advance(cycle);
+  if (sched_address(addr)) {
+    cm_rx_release(cycle - CM_APB_FLUX);
+    cm_sched_apb_write(addr & 0xffc, (uint32_t)data, (uint32_t)strb, cycle - 3);
+    return;
+  }
   cm_apb_write_access(addr, (uint32_t)data, (uint32_t)strb, cycle);
 }
 
 int cm_apb_read(int addr, int data_seen, long long cycle) {
   cm_advance(cycle);
+  if (sched_address(addr)) {
+    cm_rx_release(cycle - CM_APB_FLUX);
+    return cm_sched_apb_read(addr & 0xffc, (uint32_t)data_seen, cycle - 3);
+  }
   return cm_apb_read_check(addr, (uint32_t)data_seen, cycle);
 }
 

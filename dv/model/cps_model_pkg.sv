@@ -60,6 +60,25 @@ package cps_model_pkg;
   import "DPI-C" function int cm_final_check();
   import "DPI-C" function int cm_unmodelled_reads();
 
+  // SCHEDULE
+  import "DPI-C" function void cm_sched_clock(input longint base_ns);
+  import "DPI-C" function longint cm_sched_ptp(input longint cycle);
+  import "DPI-C" function longint cm_sched_cycle_at(input longint ns);
+  import "DPI-C" function longint cm_sched_stat(input int which);
+  import "DPI-C" function int cm_sched_irq(input longint cycle);
+
+  localparam int SCHED_IN_SLOT = 0;
+  localparam int SCHED_JITTER_MAX = 1;
+  localparam int SCHED_JITTER_OVER = 2;
+  localparam int SCHED_MISSED = 3;
+  localparam int SCHED_OUTSIDE = 4;
+  localparam int SCHED_INTRUDED = 5;
+  localparam int SCHED_NEAR_SLOT = 6;
+  localparam int SCHED_ACROSS_SWAP = 7;
+  localparam int SCHED_SWAPS = 8;
+  localparam int SCHED_REJECTS = 9;
+  localparam int SCHED_ORDERS = 10;
+
   // TLP BUILDERS
   import "DPI-C" function int cm_encode_mem(
     output int dw[],
