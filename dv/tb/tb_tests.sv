@@ -31,7 +31,8 @@ module tb_tests
     input logic [NUM_PORTS-1:0][NUM_VC-1:0][FC_DATA_W-1:0] rx_fc_cpld,
     input logic [NUM_PORTS-1:0]                            tx_valid,
     input logic [NUM_PORTS-1:0][       1:0]                link_state,
-    input logic [NUM_PORTS-1:0]                            link_rst_req
+    input logic [NUM_PORTS-1:0]                            link_rst_req,
+    input logic                                            irq
 );
 
   // REGISTERS OUTSIDE THE TYPE 1 HEADER
@@ -58,10 +59,13 @@ module tb_tests
   int permutation[NUM_PORTS];
 
   // CLOCK-DRIVEN OUTPUTS
+  // ptp_time_ns at rising edge k is ptp_base + floor(1.875 k), as the model takes it
+  longint ptp_base;
+
   always @(negedge clk) drive_time();
 
   function automatic void drive_time();
-    ptp_time_ns = 64'(cycle * 1875 / 1000);
+    ptp_time_ns = 64'(ptp_base + cycle * 1875 / 1000);
   endfunction
 
   always @(posedge clk) begin
@@ -1879,6 +1883,8 @@ module tb_tests
     stop_traffic();
   endtask
 
+`include "tb_tests_sched.svh"
+
   // Link partner credits are taken at link up, so they are set before the bring-up
   function automatic void setup_test();
     case (test_name)
@@ -1906,7 +1912,10 @@ module tb_tests
         end
         credit_hold[NUM_PORTS-1] = 1'b1;
       end
-      default:  ;
+      "schedule", "sched_swap", "sched_commit", "sched_cross", "sched_slow_ingress", "sched_lead", "sched_backlog",
+      "wrr", "sched_regs":
+      setup_sched_test();
+      default: ;
     endcase
   endfunction
 
@@ -1925,6 +1934,15 @@ module tb_tests
       "resets": test_resets();
       "latency": test_latency();
       "throughput": test_throughput();
+      "schedule": test_schedule();
+      "sched_swap": test_sched_swap();
+      "sched_commit": test_sched_commit();
+      "sched_cross": test_sched_cross();
+      "sched_slow_ingress": test_sched_slow_ingress();
+      "sched_lead": test_sched_lead();
+      "sched_backlog": test_sched_backlog();
+      "wrr": test_wrr();
+      "sched_regs": test_sched_regs();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
@@ -1940,6 +1958,7 @@ module tb_tests
     pstrb = '0;
     pprot = '0;
     ptp_time_ns = '0;
+    ptp_base = 0;
     fc_valid_seen = '0;
     errors = 0;
     started = 1'b0;

@@ -218,7 +218,8 @@ module tb_top;
       .rx_fc_cpld  (rx_fc_cpld),
       .tx_valid    (tx_valid),
       .link_state  (link_state),
-      .link_rst_req(link_rst_req)
+      .link_rst_req(link_rst_req),
+      .irq         (irq)
   );
 
 endmodule
