@@ -60,6 +60,74 @@ throughput       every port offers 512-byte writes, reads and completions to
                  permutation are measured too, for information
 ================ ==========================================================
 
+Schedule tests
+--------------
+
+These tests program slot tables through APB and check every TLP that leaves
+an egress with the reference model, which follows the schedule registers and
+keeps each egress's tables with their starts. The testbench drives
+``ptp_time_ns`` so that its value at rising edge ``k`` is a base plus
+``floor(1.875 k)``, and the model takes the same relation. In ``sched_commit``
+the base lies 20 us before the low 32 bits wrap.
+
+================== ==========================================================
+test               stimulus
+================== ==========================================================
+schedule           every egress has two 100 ns protected slots in a 500 ns
+                   cycle, each naming one ingress and one VC1 TC, and every
+                   port offers full VC0 load to random destinations; a VC1
+                   TLP is queued 250 ns before every slot; fails above 8
+                   cycles of jitter or below 20,000 VC1 TLPs checked in their
+                   slots (10,000 in the small build)
+sched_swap         eight swaps on one egress under 512-byte VC0 writes, cut
+                   alternately 20 to 80 ns into a slot carrying a 512-byte
+                   VC1 write and inside a gap carrying VC0
+sched_commit       a start across the 32-bit wrap replaced by a later commit,
+                   shadow writes refused while pending, a short lead while
+                   pending and with a table in force (status, interrupt, old
+                   table kept), an entry count of 0 and a slot below MIN_SLOT
+sched_cross        the slot's ingress floods another egress with 512-byte VC0
+                   writes (review DR5)
+sched_slow_ingress 512-byte VC0 writes from an ingress idle in half its
+                   cycles, near 60 ns protected slots, with GUARD_WINDOW set to
+                   256 ns to cover that pace (review DR8)
+sched_lead         commits 2 to 20 ns after the write, one ns short of
+                   MIN_LEAD and exactly MIN_LEAD, and a full table whose start
+                   comes before its check ends (review DR10)
+sched_backlog      two stored 512-byte VC0 writes made eligible by a credit
+                   release 19 to 34 cycles before a protected slot, with the
+                   egress otherwise idle
+wrr                three ingresses saturate one egress with weights 1, 2 and 4,
+                   then 0, 3 and 6 with ENABLE set; each byte share must lie
+                   within 3 points of its weight's share
+sched_regs         an APB write and a configuration write from the link
+                   meeting on TABLE_DATA, on TABLE_INDEX against TABLE_DATA
+                   and on LINK_RATE, with the APB access swept over 32 cycles;
+                   every outcome must be that of one order of the two
+================== ==========================================================
+
+For every TLP that leaves an egress with ENABLE set, the model checks the
+following.
+
+- From the cycle of its first beat to that of its last beat at the TX pins,
+  it overlaps no protected slot that does not admit it.
+- A VC1 TLP that a protected slot of the table in force names starts in a
+  slot that admits it. We accept a start from 1 ns before the slot to 2 ns
+  after its end, which is the latitude of the guard time.
+- It starts no later than the first slot in which every rule of the guard
+  band certainly lets it start, judged with 16 ns of margin, 20 beats ahead
+  of it and its tail stored 14 cycles after its eop arrived.
+- Its jitter is at most 8 cycles. We count it from the latest of the slot's
+  first cycle, its first header beat in plus 14 cycles (the latency target)
+  and the cycle after the previous TLP on the egress, to its own first beat.
+
+A TLP starts in the cycle in which the TX pins take its first beat. Status
+fields are not compared within 3 cycles of a swap, the end of a check or a
+rejection, because the specification leaves the cycle of some of them open.
+A configuration write from the link may be served anywhere between its eop
+and its completion, so the model keeps every order of it against the APB
+accesses in that span and drops the orders that a read rules out.
+
 Unit tests
 ----------
 
@@ -90,19 +158,11 @@ Planned
 These cases belong to parts that are not built or not connected yet. Each
 becomes a top-level test when its part lands.
 
-- Schedule target: VC1 TLPs depart inside their slots with at most 8 cycles
-  of jitter over 20,000 TLPs while VC0 saturates every port.
-- A table swap while a maximum-size TLP straddles a slot boundary; a commit
-  while another is pending; a commit with too short a lead (review DR10).
-- A slot's ingress also sending VC0 to another egress (review DR5), and a VC1
-  TLP of another egress holding that ingress's stream (review R4).
-- A cut-through TLP from a slowly paced ingress near a protected slot (review
-  DR8) and behind a busy ingress stream (review R4).
+- A VC1 TLP of another egress holding a slot's ingress stream, and a
+  cut-through TLP behind a busy ingress stream (review R4).
 - Two TCs on VC1 from one ingress to one egress, each with its own slot
   (review R5).
-- Staging a new schedule while a commit is pending: refused writes, cancel
-  before and after the swap (review R6).
-- APB and configuration writes meeting on the shadow table.
+- A cancel before and after the swap (review R6).
 - Parity injection at each hop, header and payload, first and later beat; a
   header error after cut-through has begun; containment and release.
 - Every AER error with its header log; error messages; INTx collapse;
