@@ -85,7 +85,8 @@ sched_swap         eight swaps on one egress under 512-byte VC0 writes, cut
 sched_commit       a start across the 32-bit wrap replaced by a later commit,
                    shadow writes refused while pending, a short lead while
                    pending and with a table in force (status, interrupt, old
-                   table kept), an entry count of 0 and a slot below MIN_SLOT
+                   table kept), an entry count of 0, a slot below MIN_SLOT,
+                   and a cancel while pending and with nothing pending
 sched_cross        the slot's ingress floods another egress with 512-byte VC0
                    writes (review DR5)
 sched_slow_ingress 512-byte VC0 writes from an ingress idle in half its
@@ -103,7 +104,8 @@ wrr                three ingresses saturate one egress with weights 1, 2 and 4,
 sched_regs         an APB write and a configuration write from the link
                    meeting on TABLE_DATA, on TABLE_INDEX against TABLE_DATA
                    and on LINK_RATE, with the APB access swept over 32 cycles;
-                   every outcome must be that of one order of the two
+                   every outcome must be that of one order of the two; and a
+                   selection of N, which reads as zero and ignores writes
 ================== ==========================================================
 
 For every TLP that leaves an egress with ENABLE set, the model checks the
@@ -162,7 +164,7 @@ becomes a top-level test when its part lands.
   cut-through TLP behind a busy ingress stream (review R4).
 - Two TCs on VC1 from one ingress to one egress, each with its own slot
   (review R5).
-- A cancel before and after the swap (review R6).
+- A cancel in the cycle of the swap (review R6).
 - Parity injection at each hop, header and payload, first and later beat; a
   header error after cut-through has begun; containment and release.
 - Every AER error with its header log; error messages; INTx collapse;

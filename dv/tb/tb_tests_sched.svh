@@ -475,8 +475,20 @@
     sched_check(EGRESS, SCHED_COUNT);
     sched_write(EGRESS, SCHED_INT_STATUS, 1 << EGRESS);
     sched_write(EGRESS, SCHED_INT_ENABLE, 0);
+
+    note_phase("cancel while pending, then with nothing pending");
+    sched_load(EGRESS, second);
+    sched_commit_lead(EGRESS, COMMIT_LEAD_NS, rejected_start);
+    sched_check(EGRESS, SCHED_STATUS);
+    sched_write(EGRESS, SCHED_CANCEL, 1);
+    sched_check(EGRESS, SCHED_STATUS);
+    sched_write(EGRESS, SCHED_CANCEL, 1);
+    sched_check(EGRESS, SCHED_STATUS);
+    sched_write(EGRESS, SCHED_DATA, slot_entry(0, 0, 200));
+    sched_check(EGRESS, SCHED_INDEX);
     wait_ns(rejected_start + 3000);
     sched_read(EGRESS, SCHED_STATUS, value);
+    sched_check(EGRESS, SCHED_COUNT);
     sched_results("sched_commit", 20);
   endtask
 
@@ -694,6 +706,11 @@
     apb_first = 0;
     link_first = 0;
     bad = 0;
+    // A selection of N or more reads as zero and ignores writes
+    sched_write(NUM_PORTS, SCHED_LINK_RATE, 'h1234);
+    sched_check(NUM_PORTS, SCHED_LINK_RATE);
+    sched_check(NUM_PORTS, SCHED_STATUS);
+    sched_check(EGRESS, SCHED_LINK_RATE);
     sched_write(EGRESS, SCHED_ENABLE, 0);
     for (int round = 0; round < 96; round++) begin
       int kind;
