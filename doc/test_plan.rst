@@ -114,8 +114,8 @@ following.
 - From the cycle of its first beat to that of its last beat at the TX pins,
   it overlaps no protected slot that does not admit it.
 - A VC1 TLP that a protected slot of the table in force names starts in a
-  slot that admits it. We accept a start from 1 ns before the slot to 2 ns
-  after its end, which is the latitude of the guard time.
+  slot that admits it, from 2 ns before the slot's start to 2 ns after its
+  end, as the guard band allows.
 - It starts no later than the first slot in which every rule of the guard
   band certainly lets it start, judged with 16 ns of margin, 20 beats ahead
   of it and its tail stored 14 cycles after its eop arrived.
@@ -123,9 +123,12 @@ following.
   first cycle, its first header beat in plus 14 cycles (the latency target)
   and the cycle after the previous TLP on the egress, to its own first beat.
 
-A TLP starts in the cycle in which the TX pins take its first beat. Status
-fields are not compared within 3 cycles of a swap, the end of a check or a
-rejection, because the specification leaves the cycle of some of them open.
+A TLP starts in the cycle in which the TX pins take its first beat. The
+register port serves an APB access in the cycle after its setup cycle, so a
+commit's write time is ``ptp_time_ns`` in the cycle before the setup cycle.
+Status fields are not compared within 3 cycles of a swap, the end of a check
+or a rejection, because the specification leaves the cycle of some of them
+open.
 A configuration write from the link may be served anywhere between its eop
 and its completion, so the model keeps every order of it against the APB
 accesses in that span and drops the orders that a read rules out.

@@ -35,7 +35,8 @@ void cm_port_down(int port, long long cycle) { cm_model_port_down(port, cycle); 
 void cm_port_up(int port, long long cycle) { cm_model_port_up(port, cycle); }
 
 /* REGISTERS
- * The register port serves an APB access three cycles before its pready. */
+ * The register port serves an APB access in the cycle after its setup cycle,
+ * two cycles before its pready. */
 static int sched_address(int addr) {
   return !((addr >> 15) & 1) && cm_sched_register((addr >> 12) & 7, addr & 0xffc);
 }
@@ -44,7 +45,7 @@ void cm_apb_write(int addr, int data, int strb, long long cycle) {
   cm_advance(cycle);
   if (sched_address(addr)) {
     cm_rx_release(cycle - CM_APB_FLUX);
-    cm_sched_apb_write(addr & 0xffc, (uint32_t)data, (uint32_t)strb, cycle - 3);
+    cm_sched_apb_write(addr & 0xffc, (uint32_t)data, (uint32_t)strb, cycle - 2);
     return;
   }
   cm_apb_write_access(addr, (uint32_t)data, (uint32_t)strb, cycle);
@@ -54,7 +55,7 @@ int cm_apb_read(int addr, int data_seen, long long cycle) {
   cm_advance(cycle);
   if (sched_address(addr)) {
     cm_rx_release(cycle - CM_APB_FLUX);
-    return cm_sched_apb_read(addr & 0xffc, (uint32_t)data_seen, cycle - 3);
+    return cm_sched_apb_read(addr & 0xffc, (uint32_t)data_seen, cycle - 2);
   }
   return cm_apb_read_check(addr, (uint32_t)data_seen, cycle);
 }

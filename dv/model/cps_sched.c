@@ -600,7 +600,7 @@ static int admits(const slot_t *slot, int src, int vc, int tc) {
 static int visit_overlap(const slot_t *slot, void *context) {
   overlap_t *o = (overlap_t *)context;
   if (admits(slot, o->src, o->vc, o->tc)) {
-    if (!o->found && o->start >= slot->a - 1 && o->start < slot->b + 2) {
+    if (!o->found && o->start >= slot->a - 2 && o->start <= slot->b + 2) {
       o->found = 1;
       o->hit = *slot;
     }

@@ -97,7 +97,7 @@
     int id;
     sched_select(egress);
     setup = cycle + 8;
-    start = cm_sched_ptp(setup - 2) + lead;
+    start = cm_sched_ptp(setup - 1) + lead;
     id = apb_submit(1'b1, reg_address(0, SCHED_COMMIT), int'(start[31:0]), 'hf, setup);
     apb_sync(id);
   endtask
