@@ -41,10 +41,15 @@ static int sched_address(int addr) {
   return !((addr >> 15) & 1) && cm_sched_register((addr >> 12) & 7, addr & 0xffc);
 }
 
+/* A schedule register changes no route, so the TLPs that began before the
+ * access are released at once. A configuration write among them then reaches
+ * the schedule model before the access it may have been served ahead of. */
+static void sched_release(long long serve) { cm_rx_release(serve + 1); }
+
 void cm_apb_write(int addr, int data, int strb, long long cycle) {
   cm_advance(cycle);
   if (sched_address(addr)) {
-    cm_rx_release(cycle - CM_APB_FLUX);
+    sched_release(cycle - 2);
     cm_sched_apb_write(addr & 0xffc, (uint32_t)data, (uint32_t)strb, cycle - 2);
     return;
   }
@@ -54,7 +59,7 @@ void cm_apb_write(int addr, int data, int strb, long long cycle) {
 int cm_apb_read(int addr, int data_seen, long long cycle) {
   cm_advance(cycle);
   if (sched_address(addr)) {
-    cm_rx_release(cycle - CM_APB_FLUX);
+    sched_release(cycle - 2);
     return cm_sched_apb_read(addr & 0xffc, (uint32_t)data_seen, cycle - 2);
   }
   return cm_apb_read_check(addr, (uint32_t)data_seen, cycle);
