@@ -122,6 +122,7 @@ following.
 - Its jitter is at most 8 cycles. We count it from the latest of the slot's
   first cycle, its first header beat in plus 14 cycles (the latency target)
   and the cycle after the previous TLP on the egress, to its own first beat.
+  A start ahead of the slot's first cycle counts as jitter too.
 
 A TLP starts in the cycle in which the TX pins take its first beat. The
 register port serves an APB access in the cycle after its setup cycle, so a

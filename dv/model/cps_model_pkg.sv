@@ -78,6 +78,7 @@ package cps_model_pkg;
   localparam int SCHED_SWAPS = 8;
   localparam int SCHED_REJECTS = 9;
   localparam int SCHED_ORDERS = 10;
+  localparam int SCHED_EARLY_MAX = 11;
 
   // TLP BUILDERS
   import "DPI-C" function int cm_encode_mem(

@@ -762,11 +762,14 @@ void cm_sched_departure(int egress, int src, int vc, int tc, int ndw, int nullif
 
   {
     predict_t p;
-    cm_sched_cycle_t reference = cm_sched_cycle_at(o.hit.a);
+    cm_sched_cycle_t slot_cycle = cm_sched_cycle_at(o.hit.a);
+    cm_sched_cycle_t reference = slot_cycle;
     long long jitter;
+    /* A start ahead of the slot counts as jitter, one ahead of a late arrival's bound does not */
     if (ready > reference) reference = ready;
     jitter = sop - reference;
-    if (jitter < 0) jitter = 0;
+    if (jitter < 0) jitter = reference == slot_cycle ? -jitter : 0;
+    if (slot_cycle - sop > sc.stat[CM_SCHED_EARLY_MAX]) sc.stat[CM_SCHED_EARLY_MAX] = slot_cycle - sop;
     sc.stat[CM_SCHED_IN_SLOT]++;
     if (jitter > sc.stat[CM_SCHED_JITTER_MAX]) sc.stat[CM_SCHED_JITTER_MAX] = jitter;
     if (jitter > CM_SCHED_JITTER_TARGET) {

@@ -18,6 +18,7 @@ enum {
   CM_SCHED_SWAPS,
   CM_SCHED_REJECTS,
   CM_SCHED_ORDERS,       /* register states still possible after link writes */
+  CM_SCHED_EARLY_MAX,    /* cycles a VC1 TLP started ahead of its slot's first cycle */
   CM_SCHED_NUM_STATS
 };
 

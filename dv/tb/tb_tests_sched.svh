@@ -268,8 +268,8 @@
              cm_sched_stat(SCHED_INTRUDED));
     $display("STAT %s: other TLPs ending within 100 ns of a protected slot %0d, on the pins at a table start %0d",
              name, cm_sched_stat(SCHED_NEAR_SLOT), cm_sched_stat(SCHED_ACROSS_SWAP));
-    $display("STAT %s: swaps %0d, rejected commits %0d", name, cm_sched_stat(SCHED_SWAPS),
-             cm_sched_stat(SCHED_REJECTS));
+    $display("STAT %s: swaps %0d, rejected commits %0d, earliest VC1 start %0d cycles ahead of its slot", name,
+             cm_sched_stat(SCHED_SWAPS), cm_sched_stat(SCHED_REJECTS), cm_sched_stat(SCHED_EARLY_MAX));
     if (cm_sched_stat(SCHED_IN_SLOT) < needed) begin
       tb_error($sformatf("%s: %0d VC1 TLPs left in their slots, %0d needed", name, cm_sched_stat(SCHED_IN_SLOT),
                          needed));
