@@ -1,4 +1,6 @@
+#include <stddef.h>
 #include <stdlib.h>
+#include <vpi_user.h>
 
 #include "cps_model.h"
 #include "cps_model_int.h"
@@ -122,4 +124,32 @@ int cm_encode_atomic(const svOpenArrayHandle dw, int op_type, int hdr4, int addr
   uint64_t address = (uint64_t)(uint32_t)addr_hi << 32 | (uint32_t)addr_lo;
   int n = cps_build_atomic(words, op_type, hdr4, address, length_dw, requester_id, tag, tc, attr);
   return store(dw, words, n);
+}
+
+/* PROBES
+ * Signals inside the design are found by name when the test starts, so the
+ * testbench builds against a design that lacks some of them and the test that
+ * needs one fails instead. */
+#define TB_PROBES_MAX 64
+
+static vpiHandle probes[TB_PROBES_MAX];
+static int probe_count;
+
+int tb_probe_find(const char *name) {
+  vpiHandle handle;
+  if (probe_count == TB_PROBES_MAX) return -1;
+  handle = vpi_handle_by_name((PLI_BYTE8 *)name, NULL);
+  if (!handle) return -1;
+  probes[probe_count] = handle;
+  return probe_count++;
+}
+
+/* bits 31:0 of the value, or -1 when a bit is unknown */
+long long tb_probe_read(int id) {
+  s_vpi_value value;
+  if (id < 0 || id >= probe_count) return -1;
+  value.format = vpiVectorVal;
+  vpi_get_value(probes[id], &value);
+  if (value.value.vector[0].bval) return -1;
+  return (long long)(uint32_t)value.value.vector[0].aval;
 }
