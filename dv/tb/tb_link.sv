@@ -536,6 +536,50 @@ module tb_link
     end
   endfunction
 
+  // LINK POWER MONITOR
+  localparam int CREDIT_BITS = NUM_VC * (3 * FC_HDR_W + 3 * FC_DATA_W);
+
+  logic [CREDIT_BITS-1:0] credits_before;
+  bit fc_valid_before;
+
+  initial begin
+    fc_valid_before = 1'b0;
+    pm_last_traffic[PORT] = 0;
+    pm_req_rise[PORT] = -1;
+    pm_req_fall[PORT] = -1;
+    pm_l1_entry[PORT] = -1;
+    pm_l1_exit[PORT] = -1;
+    pm_l1_entries[PORT] = 0;
+    pm_l1_req[PORT] = 1'b0;
+    pm_in_l1[PORT] = 1'b0;
+  end
+
+  function automatic void pm_sample();
+    logic [CREDIT_BITS-1:0] credits;
+    bit in_l1;
+    credits = {rx_fc_ph, rx_fc_pd, rx_fc_nph, rx_fc_npd, rx_fc_cplh, rx_fc_cpld};
+    if ((rx_valid && rx_ready) || tx_valid === 1'b1) pm_last_traffic[PORT] = cycle;
+    if (rx_fc_valid && fc_valid_before && credits !== credits_before) pm_last_traffic[PORT] = cycle;
+
+    if (l1_req === 1'b1 && (!rx_fc_valid || !fc_valid_before)) begin
+      tb_error($sformatf("port %0d: l1_req high with the slice in reset or in the cycle after", PORT));
+    end
+    if (l1_req === 1'b1 && !pm_l1_req[PORT]) pm_req_rise[PORT] = cycle;
+    if (l1_req !== 1'b1 && pm_l1_req[PORT]) pm_req_fall[PORT] = cycle;
+    pm_l1_req[PORT] = l1_req === 1'b1;
+
+    in_l1 = l1_ack && link_state == LINK_L1;
+    if (in_l1 && !pm_in_l1[PORT]) begin
+      pm_l1_entry[PORT] = cycle;
+      pm_l1_entries[PORT]++;
+    end
+    if (!in_l1 && pm_in_l1[PORT]) pm_l1_exit[PORT] = cycle;
+    pm_in_l1[PORT] = in_l1;
+
+    credits_before  = credits;
+    fc_valid_before = rx_fc_valid;
+  endfunction
+
   // EDGES
   // One process an edge keeps the draws of each random stream in a fixed order.
   always @(negedge clk) begin
@@ -547,6 +591,7 @@ module tb_link
 
   always @(posedge clk) begin
     if (started) begin
+      pm_sample();
       rx_sample();
       tx_sample();
     end

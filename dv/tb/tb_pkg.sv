@@ -172,6 +172,16 @@ package tb_pkg;
   // Credits the switch allocated and the partner sent without nullify since the slice came up
   int rx_good_credits[NUM_PORTS][NUM_VC][NUM_FC_TYPES];
 
+  // LINK POWER AT THE PINS
+  longint pm_last_traffic[NUM_PORTS];  // last cycle with a beat, tx_valid or a credit return
+  longint pm_req_rise[NUM_PORTS];  // latest cycle in which l1_req rose
+  longint pm_req_fall[NUM_PORTS];
+  longint pm_l1_entry[NUM_PORTS];  // latest cycle in which the link entered L1
+  longint pm_l1_exit[NUM_PORTS];
+  int pm_l1_entries[NUM_PORTS];
+  bit pm_l1_req[NUM_PORTS];  // l1_req in the cycle just sampled
+  bit pm_in_l1[NUM_PORTS];  // l1_ack with link_state L1
+
   // DEFAULT KNOBS
   function automatic void knobs_default();
     for (int port = 0; port < NUM_PORTS; port++) begin

@@ -56,6 +56,7 @@ module tb_tests
   int traffic_streams;
   bit permuted;  // every source sends to permutation[source]
   int permutation[NUM_PORTS];
+  bit [NUM_PORTS-1:0] source_quiet;  // traffic() sends nothing from these ports
 
   // CLOCK-DRIVEN OUTPUTS
   always @(negedge clk) drive_time();
@@ -91,6 +92,7 @@ module tb_tests
     int     value;
     int     strobe;
     longint start;    // cycle whose rising edge samples the setup phase
+    bit     unchecked;  // a read of a register that the model does not predict
   } apb_request_t;
 
   apb_request_t apb_requests[$];
@@ -142,7 +144,7 @@ module tb_tests
         tb_error($sformatf("APB %04x: pready after %0d access cycles, not 3 or 4", request.address, waits));
       end
       if (request.write) cm_apb_write(request.address, request.value, request.strobe, done_cycle);
-      else begin
+      else if (!request.unchecked) begin
         status = cm_apb_read(request.address, read_value, done_cycle);
         if (status == 1) begin
           tb_error($sformatf("APB read %04x gave %08x: %s", request.address, read_value, cm_last_error()));
@@ -176,6 +178,7 @@ module tb_tests
     request.value   = value;
     request.strobe  = strobe;
     request.start   = start;
+    request.unchecked = 1'b0;
     apb_requests.push_back(request);
     apb_issued++;
     return apb_issued;
@@ -294,7 +297,7 @@ module tb_tests
   endtask
 
   // Core reset; the first APB access starts in the first cycle after it
-  task automatic core_reset(input int cycles, input bit first_access);
+  task automatic core_reset(input int cycles, input bit first_access, input int first_address = CFG_BUS);
     int id;
     @(negedge clk);
     rst_n = 1'b0;
@@ -307,7 +310,7 @@ module tb_tests
     for (int port = 0; port < NUM_PORTS; port++) if (!link_up[port]) cm_port_down(port, cycle);
     repeat (cycles - 3) @(negedge clk);
     started = 1'b1;
-    if (first_access) id = apb_submit(1'b0, reg_address(0, CFG_BUS), 0, 0, cycle + 1);
+    if (first_access) id = apb_submit(1'b0, first_address, 0, 0, cycle + 1);
     @(negedge clk);
     rst_n = 1'b1;
     if (first_access) apb_sync(id);
@@ -499,7 +502,8 @@ module tb_tests
       @(negedge clk);
       more = 1'b0;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        while (link_up[port] && rx_queue[port].size() < depth && (count == 0 || sent[port] < count)) begin
+        while (link_up[port] && !source_quiet[port] && rx_queue[port].size() < depth &&
+               (count == 0 || sent[port] < count)) begin
           int dest;
           dest = permuted ? permutation[port] : pick_dest(rng_state[TEST_STREAM], port);
           send(port, random_tlp(rng_state[TEST_STREAM], port, dest, mix));
@@ -1879,6 +1883,8 @@ module tb_tests
     stop_traffic();
   endtask
 
+`include "tb_tests_power.svh"
+
   // Link partner credits are taken at link up, so they are set before the bring-up
   function automatic void setup_test();
     case (test_name)
@@ -1925,6 +1931,11 @@ module tb_tests
       "resets": test_resets();
       "latency": test_latency();
       "throughput": test_throughput();
+      "power": test_power();
+      "l1_slot": test_l1_slot();
+      "l1_upstream": test_l1_upstream();
+      "d3hot": test_d3hot();
+      "pm_resets": test_pm_resets();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
@@ -1949,6 +1960,7 @@ module tb_tests
     traffic_stop = 1'b0;
     traffic_streams = 0;
     permuted = 1'b0;
+    source_quiet = '0;
     if (!$value$plusargs("TEST=%s", test_name)) test_name = "smoke";
     if (!$value$plusargs("SEED=%d", seed)) seed = int'($urandom() % 100000);
     if (!$value$plusargs("TLPS=%d", tlps_per_port)) tlps_per_port = 0;
