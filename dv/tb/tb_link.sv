@@ -549,6 +549,7 @@ module tb_link
     pm_req_fall[PORT] = -1;
     pm_l1_entry[PORT] = -1;
     pm_l1_exit[PORT] = -1;
+    pm_slice_up[PORT] = 0;
     pm_l1_entries[PORT] = 0;
     pm_l1_req[PORT] = 1'b0;
     pm_in_l1[PORT] = 1'b0;
@@ -560,6 +561,7 @@ module tb_link
     credits = {rx_fc_ph, rx_fc_pd, rx_fc_nph, rx_fc_npd, rx_fc_cplh, rx_fc_cpld};
     if ((rx_valid && rx_ready) || tx_valid === 1'b1) pm_last_traffic[PORT] = cycle;
     if (rx_fc_valid && fc_valid_before && credits !== credits_before) pm_last_traffic[PORT] = cycle;
+    if (rx_fc_valid && !fc_valid_before) pm_slice_up[PORT] = cycle;
 
     if (l1_req === 1'b1 && (!rx_fc_valid || !fc_valid_before)) begin
       tb_error($sformatf("port %0d: l1_req high with the slice in reset or in the cycle after", PORT));

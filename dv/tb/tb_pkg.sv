@@ -178,6 +178,7 @@ package tb_pkg;
   longint pm_req_fall[NUM_PORTS];
   longint pm_l1_entry[NUM_PORTS];  // latest cycle in which the link entered L1
   longint pm_l1_exit[NUM_PORTS];
+  longint pm_slice_up[NUM_PORTS];  // first cycle of the slice out of its latest reset
   int pm_l1_entries[NUM_PORTS];
   bit pm_l1_req[NUM_PORTS];  // l1_req in the cycle just sampled
   bit pm_in_l1[NUM_PORTS];  // l1_ack with link_state L1

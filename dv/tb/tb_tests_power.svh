@@ -143,23 +143,28 @@
     end else upstream_false_run++;
   endfunction
 
-  // Cycle from which a port may be in L1 at the latest the limit later: its idle time after
-  // its last traffic, after the cycle from, and for port 0 after the downstream ports sleep
+  // Cycle from which a port must be in L1 within the limit: its idle time after its last
+  // traffic and after its slice's reset, the cycle from, and for port 0 the downstream ports
   function automatic longint l1_due(input int port, input int idle_time, input longint from);
     longint due;
     due = pm_last_traffic[port] + idle_time;
+    if (pm_slice_up[port] + idle_time > due) due = pm_slice_up[port] + idle_time;
     if (from > due) due = from;
     if (port == 0 && upstream_ready > due) due = upstream_ready;
     return due;
   endfunction
 
-  // Waits until every given port is in L1 and checks each entry against l1_due
+  // Waits until every given port is in L1 and checks each entry against l1_due. A port
+  // already in L1 is checked only when it entered after a non-zero from.
   task automatic wait_all_l1(input bit [NUM_PORTS-1:0] ports, input int idle_time, input longint from,
                              input string what, inout int worst);
     longint start;
     bit [NUM_PORTS-1:0] done;
     start = cycle;
     done  = '0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (ports[port] && pm_in_l1[port] && (from == 0 || pm_l1_entry[port] < from)) done[port] = 1'b1;
+    end
     while (done != ports) begin
       @(negedge clk);
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -197,7 +202,9 @@
   int probe_stream[NUM_PORTS][NUM_VC];
   int probe_egress[NUM_PORTS];
   bit probes_open;
-  bit [NUM_PORTS-1:0] enable_watch;
+  bit [NUM_PORTS-1:0] enable_watch;  // idle slices, where an enable is an error
+  bit [NUM_PORTS-1:0] enable_control;  // loaded slices, counted to show that the probes see enables
+  bit [3:0] control_kinds;  // probes seen high on a loaded slice
   longint enable_cycles[NUM_PORTS];
 
   function automatic int probe(input string name);
@@ -221,8 +228,10 @@
       end
       enable_cycles[port] = 0;
     end
-    probes_open  = found;
+    probes_open = found;
     enable_watch = '0;
+    enable_control = '0;
+    control_kinds = '0;
   endfunction
 
   // An unknown value counts as asserted
@@ -233,22 +242,36 @@
   endfunction
 
   // Values before the edge, as the design's registers see them
-  always @(posedge clk) if (probes_open && enable_watch != '0) count_enables();
+  always @(posedge clk) if (probes_open && (enable_watch | enable_control) != '0) count_enables();
 
   function automatic void count_enables();
     for (int port = 0; port < NUM_PORTS; port++) begin
       string seen;
-      if (!enable_watch[port]) continue;
+      if (!enable_watch[port] && !enable_control[port]) continue;
       seen = "";
-      if (probe_high(probe_rx_clock, port)) seen = {seen, " rx_clock_en"};
-      if (probe_high(probe_write[port], 0)) seen = {seen, " ingress.wr_valid"};
-      for (int vc = 0; vc < NUM_VC; vc++) begin
-        if (probe_high(probe_stream[port][vc], 0)) seen = {seen, $sformatf(" stream[%0d].valid", NUM_VC * port + vc)};
+      if (probe_high(probe_rx_clock, port)) begin
+        seen = {seen, " rx_clock_en"};
+        control_kinds[0] |= enable_control[port];
       end
-      if (probe_high(probe_egress[port], 0)) seen = {seen, " egress.valid"};
+      if (probe_high(probe_write[port], 0)) begin
+        seen = {seen, " ingress.wr_valid"};
+        control_kinds[1] |= enable_control[port];
+      end
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        if (probe_high(probe_stream[port][vc], 0)) begin
+          seen = {seen, $sformatf(" stream[%0d].valid", NUM_VC * port + vc)};
+          control_kinds[2] |= enable_control[port];
+        end
+      end
+      if (probe_high(probe_egress[port], 0)) begin
+        seen = {seen, " egress.valid"};
+        control_kinds[3] |= enable_control[port];
+      end
       if (tx_valid[port] !== 1'b0) seen = {seen, " tx_valid"};
       if (seen == "") continue;
-      if (enable_cycles[port] == 0) tb_error($sformatf("idle slice %0d enables its data registers:%s", port, seen));
+      if (enable_watch[port] && enable_cycles[port] == 0) begin
+        tb_error($sformatf("idle slice %0d enables its data registers:%s", port, seen));
+      end
       enable_cycles[port]++;
     end
   endfunction
@@ -282,6 +305,7 @@
     permuted = 1'b1;
     traffic_stop = 1'b0;
     start_traffic();
+    enable_control = NUM_PORTS'(3) & {NUM_PORTS{probes_open}};
     repeat (1000) @(negedge clk);
 
     // One write from each idle port, and once its credits are back, one to it
@@ -316,7 +340,7 @@
     end
     wait_all_l1(idle_ports, idle_time, 0, "idle port under load", worst);
     for (int port = 2; port < NUM_PORTS; port++) begin
-      if (pm_req_rise[port] != pm_last_traffic[port] + idle_time + 3) begin
+      if (pm_in_l1[port] && pm_req_rise[port] != pm_last_traffic[port] + idle_time + 3) begin
         tb_error($sformatf(
                  "power: port %0d raised l1_req %0d cycles after its last traffic, expected IDLE_TIME + 3 = %0d",
                  port,
@@ -338,6 +362,10 @@
       end
     end
     enable_watch = '0;
+    enable_control = '0;
+    if (probes_open && control_kinds != '1) begin
+      tb_error($sformatf("power: some probes never saw an enable on the loaded pair (%b)", control_kinds));
+    end
 
     // The pair reaches L1 once its traffic ends, the upstream port after port 1
     note_phase("pair idle");
@@ -353,6 +381,7 @@
     $display("RESULT power_l1_entry_max_cycles=%0d", worst);
     $display("RESULT power_enable_cycles=%0d", total);
     $display("STAT power: the loaded pair entered L1 at most %0d cycles past the idle time", pair_worst);
+    $display("STAT power: enables seen on the loaded pair in %0d and %0d cycles", enable_cycles[0], enable_cycles[1]);
   endtask
 
   // L1 SLOT: refusal ahead of a protected slot on its egress and its named ingress
