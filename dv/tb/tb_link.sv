@@ -564,7 +564,13 @@ module tb_link
     if (rx_fc_valid && !fc_valid_before) pm_slice_up[PORT] = cycle;
 
     if (l1_req === 1'b1 && (!rx_fc_valid || !fc_valid_before)) begin
-      tb_error($sformatf("port %0d: l1_req high with the slice in reset or in the cycle after", PORT));
+      tb_error($sformatf(
+               "port %0d: l1_req high %s (link_state %0d, link_rst_req %b)",
+               PORT,
+               rx_fc_valid ? "in the first cycle out of slice reset" : "with the slice in reset",
+               link_state,
+               link_rst_req
+               ));
     end
     if (l1_req === 1'b1 && !pm_l1_req[PORT]) pm_req_rise[PORT] = cycle;
     if (l1_req !== 1'b1 && pm_l1_req[PORT]) pm_req_fall[PORT] = cycle;
