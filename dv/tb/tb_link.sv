@@ -137,7 +137,7 @@ module tb_link
           if (down_delay > 0) down_delay--;
           case (state)
             LINK_IS_UP: begin
-              if (l1_req && l1_accept[PORT] && rx_idle() && !tx_busy[PORT]) begin
+              if (l1_req && l1_accept[PORT] && rx_idle() && !tx_busy[PORT] && tx_valid !== 1'b1) begin
                 if (state_count >= 4) begin
                   state  = LINK_IN_L1;
                   l1_ack = 1'b1;
@@ -145,7 +145,7 @@ module tb_link
               end else state_count = 0;
             end
             LINK_IN_L1: begin
-              if (!l1_req || !rx_idle()) begin
+              if (!l1_req || !rx_idle() || tx_valid === 1'b1) begin
                 state = LINK_RECOVERING;
                 state_count = 8;
                 l1_ack = 1'b0;
@@ -541,9 +541,11 @@ module tb_link
 
   logic [CREDIT_BITS-1:0] credits_before;
   bit fc_valid_before;
+  bit [1:0] beats_before;  // a beat or tx_valid in each of the two cycles before
 
   initial begin
     fc_valid_before = 1'b0;
+    beats_before = '0;
     pm_last_traffic[PORT] = 0;
     pm_req_rise[PORT] = -1;
     pm_req_fall[PORT] = -1;
@@ -558,8 +560,14 @@ module tb_link
   function automatic void pm_sample();
     logic [CREDIT_BITS-1:0] credits;
     bit in_l1;
+    bit beat;
     credits = {rx_fc_ph, rx_fc_pd, rx_fc_nph, rx_fc_npd, rx_fc_cplh, rx_fc_cpld};
-    if ((rx_valid && rx_ready) || tx_valid === 1'b1) pm_last_traffic[PORT] = cycle;
+    beat = (rx_valid && rx_ready) || tx_valid === 1'b1;
+    if (beat) pm_last_traffic[PORT] = cycle;
+    if (l1_req === 1'b1 && beats_before[1]) begin
+      tb_error($sformatf("port %0d: l1_req high two cycles after a beat on the port", PORT));
+    end
+    beats_before = {beats_before[0], beat};
     if (rx_fc_valid && fc_valid_before && credits !== credits_before) pm_last_traffic[PORT] = cycle;
     if (rx_fc_valid && !fc_valid_before) pm_slice_up[PORT] = cycle;
 
