@@ -276,6 +276,35 @@
     end
   endfunction
 
+  // One write on an idle port: the first or second of a pair, the second the other way
+  longint exchange_base[NUM_PORTS];
+
+  task automatic idle_exchange(input int port, input bit out_first, input bit second);
+    bit outward;
+    outward = out_first ^ second;
+    if (second) begin
+      if (outward) wait_good(port, exchange_base[port], 4000, "write to an idle port");
+      else begin
+        wait_count(rx_tlps[port], exchange_base[port], 4000, $sformatf("write from idle port %0d", port));
+        wait_freed(port, "power");
+      end
+      repeat (2) @(negedge clk);
+    end
+    if (outward) begin
+      exchange_base[port] = rx_tlps[port] + 1;
+      send(port, make_mem(1'b1, UP_MEM + (longint'(port) << 16), 16, 0, 0, endpoint_id(port), int'(second)));
+    end else begin
+      exchange_base[port] = tx_good[port] + 1;
+      send(0, make_mem(1'b1, mem_base(port) + 'h40, 8, 0, 0, ROOT_ID, int'(second)));
+    end
+  endtask
+
+  // The second write of the exchange has left, or its credits are back, since the cycle before
+  function automatic bit exchange_done(input int port, input bit out_first);
+    if (out_first) return tx_good[port] >= exchange_base[port] && pm_last_traffic[port] < cycle - 1;
+    return rx_tlps[port] >= exchange_base[port] && port_freed(port) && pm_last_traffic[port] < cycle - 1;
+  endfunction
+
   // POWER: one port pair loaded, the other slices idle, without enables and in L1
   task automatic test_power();
     int idle_time;
@@ -283,7 +312,6 @@
     int pair_worst;
     longint total;
     longint start;
-    longint base[NUM_PORTS];
     longint entries[NUM_PORTS];
     bit [NUM_PORTS-1:0] idle_ports;
     bit [NUM_PORTS-1:0] delivered;
@@ -308,33 +336,24 @@
     enable_control = NUM_PORTS'(3) & {NUM_PORTS{probes_open}};
     repeat (1000) @(negedge clk);
 
-    // One write from each idle port, and once its credits are back, one to it
-    for (int port = 2; port < NUM_PORTS; port++) begin
-      base[port] = rx_tlps[port];
-      send(port, make_mem(1'b1, UP_MEM + (longint'(port) << 16), 16, 0, 0, endpoint_id(port), 0));
-    end
-    for (int port = 2; port < NUM_PORTS; port++) begin
-      wait_count(rx_tlps[port], base[port] + 1, 2000, $sformatf("write from idle port %0d", port));
-      wait_freed(port, "power");
-    end
-    for (int port = 2; port < NUM_PORTS; port++) begin
-      base[port] = tx_good[port];
-      send(0, make_mem(1'b1, mem_base(port) + 'h40, 8, 0, 0, ROOT_ID, 1));
-    end
+    // One write each way on every idle port. An odd port's last traffic is the write to it,
+    // an even port's the return of the credits of its own write.
+    for (int port = 2; port < NUM_PORTS; port++) idle_exchange(port, port % 2 == 0, 1'b0);
+    for (int port = 2; port < NUM_PORTS; port++) idle_exchange(port, port % 2 == 0, 1'b1);
 
-    // Each idle slice is watched from the cycle after its write has left
+    // Each idle slice is watched from the cycle after its last traffic
     delivered = '0;
     start = cycle;
     while (delivered != idle_ports) begin
       @(negedge clk);
       for (int port = 2; port < NUM_PORTS; port++) begin
-        if (!delivered[port] && tx_good[port] > base[port]) begin
+        if (!delivered[port] && exchange_done(port, port % 2 == 0)) begin
           delivered[port] = 1'b1;
           enable_watch[port] = probes_open;
         end
       end
       if (cycle - start > 20000) begin
-        tb_error("power: the writes to the idle ports never left");
+        tb_error("power: the writes to and from the idle ports never completed");
         break;
       end
     end
