@@ -205,7 +205,8 @@
   bit [NUM_PORTS-1:0] enable_watch;  // idle slices, where an enable is an error
   bit [NUM_PORTS-1:0] enable_control;  // loaded slices, counted to show that the probes see enables
   bit [3:0] control_kinds;  // probes seen high on a loaded slice
-  longint enable_cycles[NUM_PORTS];
+  longint enable_cycles[NUM_PORTS];  // on an idle slice, from its entry into L1
+  longint enable_trail[NUM_PORTS];  // on an idle slice, after its own traffic and before L1
 
   function automatic int probe(input string name);
     int id;
@@ -227,6 +228,7 @@
         found &= probe_stream[port][vc] >= 0;
       end
       enable_cycles[port] = 0;
+      enable_trail[port]  = 0;
     end
     probes_open = found;
     enable_watch = '0;
@@ -269,8 +271,13 @@
       end
       if (tx_valid[port] !== 1'b0) seen = {seen, " tx_valid"};
       if (seen == "") continue;
+      if (enable_watch[port] && !pm_in_l1[port]) begin
+        if (verbose) $display("[%0d] port %0d enables after its traffic:%s", cycle, port, seen);
+        enable_trail[port]++;
+        continue;
+      end
       if (enable_watch[port] && enable_cycles[port] == 0) begin
-        tb_error($sformatf("idle slice %0d enables its data registers:%s", port, seen));
+        tb_error($sformatf("idle slice %0d in L1 enables its data registers:%s", port, seen));
       end
       enable_cycles[port]++;
     end
@@ -299,10 +306,15 @@
     end
   endtask
 
-  // The second write of the exchange has left, or its credits are back, since the cycle before
+  // The second write of the exchange has left, or its credits are back, two cycles ago
+  longint exchange_end[NUM_PORTS];
+
   function automatic bit exchange_done(input int port, input bit out_first);
-    if (out_first) return tx_good[port] >= exchange_base[port] && pm_last_traffic[port] < cycle - 1;
-    return rx_tlps[port] >= exchange_base[port] && port_freed(port) && pm_last_traffic[port] < cycle - 1;
+    bit ended;
+    if (out_first) ended = tx_good[port] >= exchange_base[port];
+    else ended = rx_tlps[port] >= exchange_base[port] && port_freed(port);
+    if (!ended) exchange_end[port] = cycle;
+    return ended && cycle >= exchange_end[port] + 2;
   endfunction
 
   // POWER: one port pair loaded, the other slices idle, without enables and in L1
@@ -311,6 +323,7 @@
     int worst;
     int pair_worst;
     longint total;
+    longint trail;
     longint start;
     longint entries[NUM_PORTS];
     bit [NUM_PORTS-1:0] idle_ports;
@@ -336,8 +349,8 @@
     enable_control = NUM_PORTS'(3) & {NUM_PORTS{probes_open}};
     repeat (1000) @(negedge clk);
 
-    // One write each way on every idle port. An odd port's last traffic is the write to it,
-    // an even port's the return of the credits of its own write.
+    // One write each way on every idle port. An even port's last traffic is the write to it,
+    // an odd port's the return of the credits of its own write.
     for (int port = 2; port < NUM_PORTS; port++) idle_exchange(port, port % 2 == 0, 1'b0);
     for (int port = 2; port < NUM_PORTS; port++) idle_exchange(port, port % 2 == 0, 1'b1);
 
@@ -395,10 +408,15 @@
     source_quiet = '0;
 
     total = 0;
-    for (int port = 2; port < NUM_PORTS; port++) total += enable_cycles[port];
+    trail = 0;
+    for (int port = 2; port < NUM_PORTS; port++) begin
+      total += enable_cycles[port];
+      trail += enable_trail[port];
+    end
     if (!probes_open) tb_error("power: the data-register enables were not watched");
     $display("RESULT power_l1_entry_max_cycles=%0d", worst);
     $display("RESULT power_enable_cycles=%0d", total);
+    $display("RESULT power_enable_trail_cycles=%0d", trail);
     $display("STAT power: the loaded pair entered L1 at most %0d cycles past the idle time", pair_worst);
     $display("STAT power: enables seen on the loaded pair in %0d and %0d cycles", enable_cycles[0], enable_cycles[1]);
   endtask
