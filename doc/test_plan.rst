@@ -58,7 +58,48 @@ throughput       every port offers 512-byte writes, reads and completions to
                  destinations drawn per TLP; fails below 90 % of the link's
                  TLP capacity at any egress; destinations forming a
                  permutation are measured too, for information
+power            ports 0 and 1 send each other the random mix while every
+                 other port exchanges one write and then stays idle; fails
+                 when an idle port is not in L1 within IDLE_TIME plus 32
+                 cycles of its last traffic, or when an idle slice in L1
+                 enables a data register
+l1_slot          a protected slot on egress 2 naming ingress 3, staged and
+                 committed over APB; ports 2 and 3 must drop ``l1_req`` in
+                 the fourth cycle after the L1 window reaches each slot and
+                 keep it low until the slot ends, port 1 is never refused,
+                 and an idle time that runs out inside the window waits
+                 for the slot's end (review DR9)
+l1_upstream      port 0 requests L1 only while every downstream port is in
+                 L1 or down: downstream peer traffic, a downstream link
+                 down and back, and a downstream port with L1 disabled
+d3hot            random traffic while function 2 enters D3hot and returns
+                 to D0; in D3hot only configuration requests, broadcasts
+                 and the switch's own completions leave at port 2,
+                 ``l1_req`` rises three cycles after its last traffic
+                 without L1_ENABLE, and a read or a write for the port
+                 leaves its link in L1
+pm_resets        a downstream link down and a core reset while every port
+                 is in L1, with an RX beat or an APB read of L1_ENABLE in
+                 the first cycle after each; L1 stays disabled after the
+                 core reset
 ================ ==========================================================
+
+The power tests share a monitor in each link partner that records every
+port's last traffic at the pins (a beat, ``tx_valid`` or a change of the
+credit counters) and its ``l1_req`` and L1 changes. In every test it checks
+that ``l1_req`` is low while a slice is in reset and in the cycle after, and
+two cycles after a beat on the port. The partner enters L1 five cycles after
+``l1_req`` rises and leaves it when ``l1_req`` falls, when it has a TLP to
+send, or when the switch offers a beat.
+
+We find the data-register enables of a slice (``rx_clock_en``, the ingress
+write, both read streams, the egress register and ``tx_valid``) by name
+through VPI when the power test starts, so the testbench still builds
+against a design that lacks them and the test then fails. The enables of an
+idle slice after its own last traffic are counted apart from those once it
+is in L1, and only the second count fails the test, because the
+specification does not say how long an enable may trail traffic. Every
+probe must also see enables on the loaded pair.
 
 Unit tests
 ----------
@@ -107,6 +148,5 @@ becomes a top-level test when its part lands.
   header error after cut-through has begun; containment and release.
 - Every AER error with its header log; error messages; INTx collapse;
   PME_Turn_Off and PME_TO_Ack.
-- Power target, an L1 request just before a protected slot on the egress and
-  on a named ingress (review DR9), upstream L1 after every downstream port,
-  D3hot with traffic, resets while in L1.
+- L1 refused because the look-ahead's horizon lies within the L1 window, and
+  a hot reset while in L1.
