@@ -5,13 +5,13 @@
   localparam int PM_IDLE_TIME = 'h20c;
   localparam int PM_L1_WINDOW = 'h210;
   localparam int PM_STATUS = 'h214;
-  localparam int SCHED_SELECT = 'h158;
-  localparam int SCHED_CTRL = 'h15c;
-  localparam int SCHED_STATUS = 'h160;
-  localparam int SCHED_TABLE_INDEX = 'h164;
-  localparam int SCHED_TABLE_DATA = 'h168;
-  localparam int SCHED_TABLE_COUNT = 'h16c;
-  localparam int SCHED_COMMIT = 'h170;
+  localparam int PM_SCHED_SELECT = 'h158;
+  localparam int PM_SCHED_CTRL = 'h15c;
+  localparam int PM_SCHED_STATUS = 'h160;
+  localparam int PM_SCHED_TABLE_INDEX = 'h164;
+  localparam int PM_SCHED_TABLE_DATA = 'h168;
+  localparam int PM_SCHED_TABLE_COUNT = 'h16c;
+  localparam int PM_SCHED_COMMIT = 'h170;
 
   localparam int PM_STATUS_IN_L1 = 8;
   localparam int PM_STATUS_REFUSED = 16;
@@ -19,14 +19,16 @@
   localparam int PM_ENTRY_LIMIT = 32;  // cycles past the idle time, the power target
   localparam int PM_D3HOT_DELAY = 3;  // last traffic to l1_req in D3hot
   localparam int PM_REFUSE_DELAY = 4;  // window reaching a slot to l1_req low
+
+  // The specification gives no figure for these three, so they are our allowances
   localparam int PM_REARM_LIMIT = 8;  // slot end to l1_req again
   localparam int PM_UPSTREAM_LAG = 4;  // downstream port out of L1 to upstream l1_req low
   localparam int PM_SETTLE = 50;  // a register write to its effect on l1_req
   localparam int PMCSR_D3HOT = 3;
 
   // EDGE SAMPLES
-  // Monitors run at the falling edge on values sampled at the rising edge,
-  // as the link partners sample theirs, so c below is cycle - 1.
+  // Monitors run at the falling edge on values sampled at the rising edge, as
+  // the link partners sample theirs, so the cycle they judge is cycle - 1.
   longint ptp_at_edge;
   logic [NUM_PORTS-1:0][1:0] link_state_at_edge;
 
@@ -422,14 +424,14 @@
   endtask
 
   // L1 SLOT: refusal ahead of a protected slot on its egress and its named ingress
-  localparam int SLOT_EGRESS = 2;
-  localparam int SLOT_INGRESS = 3;
-  localparam int SLOT_FREE = 1;  // neither, so never refused
-  localparam int SLOT_NS = 400;
-  localparam int SLOT_GAP_NS = 3600;
-  localparam int SLOT_WINDOW_NS = 1000;
-  localparam int SLOT_LEAD_NS = 12000;
-  localparam int SLOT_TC = 7;
+  localparam int L1_SLOT_EGRESS = 2;
+  localparam int L1_SLOT_INGRESS = 3;
+  localparam int L1_SLOT_FREE = 1;  // neither, so never refused
+  localparam int L1_SLOT_NS = 400;
+  localparam int L1_SLOT_GAP_NS = 3600;
+  localparam int L1_SLOT_WINDOW_NS = 1000;
+  localparam int L1_SLOT_LEAD_NS = 12000;
+  localparam int L1_SLOT_TC = 7;
 
   bit slot_watch;
   longint slot_start;  // ns
@@ -445,7 +447,7 @@
   longint free_from;
 
   function automatic bit slot_port(input int port);
-    return port == SLOT_EGRESS || port == SLOT_INGRESS;
+    return port == L1_SLOT_EGRESS || port == L1_SLOT_INGRESS;
   endfunction
 
   always @(negedge clk) if (slot_watch) slot_step();
@@ -454,7 +456,7 @@
     longint now;
     longint window;
     now = cycle - 1;
-    window = SLOT_WINDOW_NS + 16;
+    window = L1_SLOT_WINDOW_NS + 16;
     if (slot_reach < 0 && ptp_at_edge + window >= slot_start) begin
       slot_reach = now;
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -468,22 +470,22 @@
         tb_error($sformatf("l1_slot: port %0d dropped l1_req before the fourth cycle after the window reached the slot",
                            port));
       end
-      if (now >= slot_reach + PM_REFUSE_DELAY && ptp_at_edge < slot_start + SLOT_NS && pm_l1_req[port]) begin
+      if (now >= slot_reach + PM_REFUSE_DELAY && ptp_at_edge < slot_start + L1_SLOT_NS && pm_l1_req[port]) begin
         tb_error($sformatf("l1_slot: port %0d requests L1 within the window of the slot at %0d ns (%0d ns)", port,
                            slot_start, ptp_at_edge));
       end
-      if (ptp_at_edge >= slot_start && ptp_at_edge < slot_start + SLOT_NS && pm_in_l1[port]) begin
+      if (ptp_at_edge >= slot_start && ptp_at_edge < slot_start + L1_SLOT_NS && pm_in_l1[port]) begin
         tb_error($sformatf("l1_slot: port %0d is in L1 during the slot at %0d ns", port, slot_start));
       end
     end
-    if (slot_reach >= 0 && ptp_at_edge >= slot_start + SLOT_NS) begin
+    if (slot_reach >= 0 && ptp_at_edge >= slot_start + L1_SLOT_NS) begin
       slot_end_cycle = now;
       slot_last_reach = slot_reach;
       slots_seen++;
       for (int port = 0; port < NUM_PORTS; port++) begin
         slot_rearm[port] = slot_port(port) && pm_last_traffic[port] + slot_idle_time + 3 <= now;
       end
-      slot_start += SLOT_NS + SLOT_GAP_NS;
+      slot_start += L1_SLOT_NS + L1_SLOT_GAP_NS;
       slot_reach = -1;
     end
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -497,10 +499,10 @@
                            PM_REARM_LIMIT));
       end
     end
-    if (free_watch && (!pm_l1_req[SLOT_FREE] || pm_req_fall[SLOT_FREE] >= free_from)) begin
+    if (free_watch && (!pm_l1_req[L1_SLOT_FREE] || pm_req_fall[L1_SLOT_FREE] >= free_from)) begin
       free_watch = 1'b0;
-      tb_error($sformatf("l1_slot: port %0d, which no slot uses, dropped l1_req at %0d", SLOT_FREE,
-                         pm_req_fall[SLOT_FREE]));
+      tb_error($sformatf("l1_slot: port %0d, which no slot uses, dropped l1_req at %0d", L1_SLOT_FREE,
+                         pm_req_fall[L1_SLOT_FREE]));
     end
   endfunction
 
@@ -526,29 +528,29 @@
     worst = -1000000;
     for (int port = 0; port < NUM_PORTS; port++) slot_rearm[port] = 1'b0;
     slot_ports = '0;
-    slot_ports[SLOT_EGRESS] = 1'b1;
-    slot_ports[SLOT_INGRESS] = 1'b1;
+    slot_ports[L1_SLOT_EGRESS] = 1'b1;
+    slot_ports[L1_SLOT_INGRESS] = 1'b1;
     free_ports = pm_all_ports() & ~NUM_PORTS'(1) & ~slot_ports;
     shown = slot_ports;
-    shown[SLOT_FREE] = 1'b1;
+    shown[L1_SLOT_FREE] = 1'b1;
     slot_idle_time = 64;
-    apb_write(PM_L1_WINDOW, SLOT_WINDOW_NS);
+    apb_write(PM_L1_WINDOW, L1_SLOT_WINDOW_NS);
     apb_write(PM_IDLE_TIME, slot_idle_time);
     apb_write(PM_L1_ENABLE, 32'(pm_all_ports() & ~NUM_PORTS'(1)));
     enabled = cycle;
     apb_read(PM_L1_WINDOW);
 
-    // Egress SLOT_EGRESS: a protected slot for TC7 from SLOT_INGRESS, then shared time
+    // Egress L1_SLOT_EGRESS: a protected slot for TC7 from L1_SLOT_INGRESS, then shared time
     note_phase("schedule staged");
-    apb_write(SCHED_SELECT, SLOT_EGRESS);
-    apb_write(SCHED_CTRL, 1);
-    apb_write(SCHED_TABLE_INDEX, 0);
-    apb_write(SCHED_TABLE_DATA, {16'(SLOT_NS), 8'(1 << SLOT_TC), 8'(1 << SLOT_INGRESS)});
-    apb_write(SCHED_TABLE_DATA, {16'(SLOT_GAP_NS), 16'h0});
-    apb_write(SCHED_TABLE_COUNT, 2);
-    start = longint'(ptp_time_ns) + SLOT_LEAD_NS;
-    apb_write(SCHED_COMMIT, int'(start));
-    apb_peek(SCHED_STATUS, status);
+    apb_write(PM_SCHED_SELECT, L1_SLOT_EGRESS);
+    apb_write(PM_SCHED_CTRL, 1);
+    apb_write(PM_SCHED_TABLE_INDEX, 0);
+    apb_write(PM_SCHED_TABLE_DATA, {16'(L1_SLOT_NS), 8'(1 << L1_SLOT_TC), 8'(1 << L1_SLOT_INGRESS)});
+    apb_write(PM_SCHED_TABLE_DATA, {16'(L1_SLOT_GAP_NS), 16'h0});
+    apb_write(PM_SCHED_TABLE_COUNT, 2);
+    start = longint'(ptp_time_ns) + L1_SLOT_LEAD_NS;
+    apb_write(PM_SCHED_COMMIT, int'(start));
+    apb_peek(PM_SCHED_STATUS, status);
     if (!status[0]) tb_error($sformatf("l1_slot: the commit is not pending, STATUS %08x", status));
     slot_start = start;
     slot_reach = -1;
@@ -563,9 +565,9 @@
     // Idle ports enter L1 between slots and leave it ahead of each
     note_phase("slots with idle ports");
     while (slots_seen < 2) @(negedge clk);
-    wait_ptp(slot_start - SLOT_GAP_NS + 1000);
+    wait_ptp(slot_start - L1_SLOT_GAP_NS + 1000);
     check_pm_status(shown, '0, shown, "between slots");
-    wait_ptp(slot_start + SLOT_NS / 4);
+    wait_ptp(slot_start + L1_SLOT_NS / 4);
     check_pm_status(shown, slot_ports, shown, "in a slot");
     while (slots_seen < 5) @(negedge clk);
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -582,10 +584,10 @@
     slot_idle_time = 1500;
     apb_write(PM_IDLE_TIME, slot_idle_time);
     tlp_cycle = cycle;
-    send(0, make_mem(1'b1, mem_base(SLOT_EGRESS) + 'h80, 4, 0, 0, ROOT_ID, 2));
-    send(0, make_mem(1'b1, mem_base(SLOT_INGRESS) + 'h80, 4, 0, 0, ROOT_ID, 3));
-    while (pm_last_traffic[SLOT_EGRESS] <= tlp_cycle || pm_last_traffic[SLOT_INGRESS] <= tlp_cycle ||
-           pm_in_l1[SLOT_EGRESS] || pm_in_l1[SLOT_INGRESS]) begin
+    send(0, make_mem(1'b1, mem_base(L1_SLOT_EGRESS) + 'h80, 4, 0, 0, ROOT_ID, 2));
+    send(0, make_mem(1'b1, mem_base(L1_SLOT_INGRESS) + 'h80, 4, 0, 0, ROOT_ID, 3));
+    while (pm_last_traffic[L1_SLOT_EGRESS] <= tlp_cycle || pm_last_traffic[L1_SLOT_INGRESS] <= tlp_cycle ||
+           pm_in_l1[L1_SLOT_EGRESS] || pm_in_l1[L1_SLOT_INGRESS]) begin
       @(negedge clk);
       if (cycle - tlp_cycle > 1000) begin
         tb_error("l1_slot: the writes to the slot's ports did not leave");
@@ -615,7 +617,7 @@
     end
     free_watch = 1'b0;
     slot_watch = 1'b0;
-    apb_write(SCHED_CTRL, 0);
+    apb_write(PM_SCHED_CTRL, 0);
     $display("RESULT l1_slot_rearm_max_cycles=%0d", slot_rearm_worst);
     $display("STAT l1_slot: %0d slots watched", slots_seen);
   endtask
@@ -686,6 +688,7 @@
   longint d3hot_rise_seen;
   int d3hot_rises;
   int d3hot_delay_worst;
+  int d3hot_delay_least;
   bit quiet_watch;  // no port may request L1
   longint quiet_from;
 
@@ -699,6 +702,7 @@
       if (pm_last_traffic[d3hot_port] >= d3hot_after) begin
         d3hot_rises++;
         if (delay > d3hot_delay_worst) d3hot_delay_worst = delay;
+        if (delay < d3hot_delay_least) d3hot_delay_least = delay;
         if (delay != PM_D3HOT_DELAY) begin
           tb_error($sformatf("d3hot: port %0d raised l1_req %0d cycles after its last traffic, expected %0d",
                              d3hot_port, delay, PM_D3HOT_DELAY));
@@ -749,6 +753,7 @@
     d3hot_watch = 1'b0;
     d3hot_rises = 0;
     d3hot_delay_worst = 0;
+    d3hot_delay_least = 1000000;
     tx_log_enable = 1'b1;
     traffic_stop = 1'b0;
     quiet_from = cycle;
@@ -817,6 +822,7 @@
     check_arrivals("d3hot, writes after D0");
     quiet_watch = 1'b0;
     $display("RESULT d3hot_l1_requests=%0d", d3hot_rises);
+    $display("RESULT d3hot_l1_req_delay_min_cycles=%0d", d3hot_delay_least);
     $display("RESULT d3hot_l1_req_delay_max_cycles=%0d", d3hot_delay_worst);
   endtask
 
