@@ -78,10 +78,10 @@ d3hot            random traffic while function 2 enters D3hot and returns
                  ``l1_req`` rises three cycles after its last traffic
                  without L1_ENABLE, and a read or a write for the port
                  leaves its link in L1
-pm_resets        a downstream link down and a core reset while every port
-                 is in L1, with an RX beat or an APB read of L1_ENABLE in
-                 the first cycle after each; L1 stays disabled after the
-                 core reset
+pm_resets        a downstream link down, a core reset and a hot reset while
+                 every port is in L1, with an RX beat or an APB read of
+                 L1_ENABLE in the first cycle after each; L1 stays disabled
+                 after the core and the hot reset
 ================ ==========================================================
 
 The power tests share a monitor in each link partner that records every
@@ -148,5 +148,4 @@ becomes a top-level test when its part lands.
   header error after cut-through has begun; containment and release.
 - Every AER error with its header log; error messages; INTx collapse;
   PME_Turn_Off and PME_TO_Ack.
-- L1 refused because the look-ahead's horizon lies within the L1 window, and
-  a hot reset while in L1.
+- L1 refused because the look-ahead's horizon lies within the L1 window.

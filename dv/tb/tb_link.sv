@@ -590,7 +590,7 @@ module tb_link
       pm_l1_entries[PORT]++;
     end
     if (!in_l1 && pm_in_l1[PORT]) pm_l1_exit[PORT] = cycle;
-    pm_in_l1[PORT] = in_l1;
+    pm_in_l1[PORT]  = in_l1;
 
     credits_before  = credits;
     fc_valid_before = rx_fc_valid;

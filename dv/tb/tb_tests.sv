@@ -91,7 +91,7 @@ module tb_tests
     int     address;
     int     value;
     int     strobe;
-    longint start;    // cycle whose rising edge samples the setup phase
+    longint start;      // cycle whose rising edge samples the setup phase
     bit     unchecked;  // a read of a register that the model does not predict
   } apb_request_t;
 
@@ -173,11 +173,11 @@ module tb_tests
   function automatic int apb_submit(input bit write, input int address, input int value, input int strobe,
                                     input longint start);
     apb_request_t request;
-    request.write   = write;
+    request.write = write;
     request.address = address;
-    request.value   = value;
-    request.strobe  = strobe;
-    request.start   = start;
+    request.value = value;
+    request.strobe = strobe;
+    request.start = start;
     request.unchecked = 1'b0;
     apb_requests.push_back(request);
     apb_issued++;
@@ -1883,7 +1883,7 @@ module tb_tests
     stop_traffic();
   endtask
 
-`include "tb_tests_power.svh"
+  `include "tb_tests_power.svh"
 
   // Link partner credits are taken at link up, so they are set before the bring-up
   function automatic void setup_test();

@@ -101,7 +101,9 @@
   task automatic wait_freed(input int port, input string what);
     longint start;
     start = cycle;
-    while (!port_freed(port)) begin
+    while (!port_freed(
+        port
+    )) begin
       @(negedge clk);
       if (cycle - start > 5000) begin
         tb_error($sformatf("%s: port %0d still holds received TLPs after 5000 cycles", what, port));
@@ -135,8 +137,8 @@
     if (upstream_watch && pm_l1_req[0]) begin
       if (upstream_false_run > upstream_lag_worst) upstream_lag_worst = upstream_false_run;
       if (upstream_false_run >= PM_UPSTREAM_LAG) begin
-        tb_error($sformatf("l1_upstream: l1_req of port 0 high with a downstream port awake for %0d cycles",
-                           upstream_false_run));
+        tb_error($sformatf(
+                 "l1_upstream: l1_req of port 0 high with a downstream port awake for %0d cycles", upstream_false_run));
       end
     end
     if (asleep) begin
@@ -222,7 +224,7 @@
     probe_rx_clock = probe("tb_top.u_dut.rx_clock_en");
     found = probe_rx_clock >= 0;
     for (int port = 0; port < NUM_PORTS; port++) begin
-      probe_write[port] = probe($sformatf("tb_top.u_dut.ingress[%0d].wr_valid", port));
+      probe_write[port]  = probe($sformatf("tb_top.u_dut.ingress[%0d].wr_valid", port));
       probe_egress[port] = probe($sformatf("tb_top.u_dut.egress[%0d].valid", port));
       found &= probe_write[port] >= 0 && probe_egress[port] >= 0;
       for (int vc = 0; vc < NUM_VC; vc++) begin
@@ -395,7 +397,7 @@
         tb_error($sformatf("power: idle port %0d left L1 while the pair was loaded", port));
       end
     end
-    enable_watch = '0;
+    enable_watch   = '0;
     enable_control = '0;
     if (probes_open && control_kinds != '1) begin
       tb_error($sformatf("power: some probes never saw an enable on the loaded pair (%b)", control_kinds));
@@ -467,19 +469,23 @@
       if (!slot_port(port) || slot_reach < 0) continue;
       if (now == slot_reach + PM_REFUSE_DELAY - 1 && slot_requesting[port] &&
           pm_last_traffic[port] < slot_reach - 2 && !pm_l1_req[port]) begin
-        tb_error($sformatf("l1_slot: port %0d dropped l1_req before the fourth cycle after the window reached the slot",
-                           port));
+        tb_error($sformatf(
+                 "l1_slot: port %0d dropped l1_req before the fourth cycle after the window reached the slot", port));
       end
       if (now >= slot_reach + PM_REFUSE_DELAY && ptp_at_edge < slot_start + L1_SLOT_NS && pm_l1_req[port]) begin
-        tb_error($sformatf("l1_slot: port %0d requests L1 within the window of the slot at %0d ns (%0d ns)", port,
-                           slot_start, ptp_at_edge));
+        tb_error($sformatf(
+                 "l1_slot: port %0d requests L1 within the window of the slot at %0d ns (%0d ns)",
+                 port,
+                 slot_start,
+                 ptp_at_edge
+                 ));
       end
       if (ptp_at_edge >= slot_start && ptp_at_edge < slot_start + L1_SLOT_NS && pm_in_l1[port]) begin
         tb_error($sformatf("l1_slot: port %0d is in L1 during the slot at %0d ns", port, slot_start));
       end
     end
     if (slot_reach >= 0 && ptp_at_edge >= slot_start + L1_SLOT_NS) begin
-      slot_end_cycle = now;
+      slot_end_cycle  = now;
       slot_last_reach = slot_reach;
       slots_seen++;
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -495,14 +501,16 @@
         if (now - slot_end_cycle > slot_rearm_worst) slot_rearm_worst = int'(now - slot_end_cycle);
       end else if (now - slot_end_cycle > PM_REARM_LIMIT) begin
         slot_rearm[port] = 1'b0;
-        tb_error($sformatf("l1_slot: idle port %0d did not request L1 within %0d cycles of the slot's end", port,
-                           PM_REARM_LIMIT));
+        tb_error($sformatf(
+                 "l1_slot: idle port %0d did not request L1 within %0d cycles of the slot's end", port, PM_REARM_LIMIT
+                 ));
       end
     end
     if (free_watch && (!pm_l1_req[L1_SLOT_FREE] || pm_req_fall[L1_SLOT_FREE] >= free_from)) begin
       free_watch = 1'b0;
-      tb_error($sformatf("l1_slot: port %0d, which no slot uses, dropped l1_req at %0d", L1_SLOT_FREE,
-                         pm_req_fall[L1_SLOT_FREE]));
+      tb_error($sformatf(
+               "l1_slot: port %0d, which no slot uses, dropped l1_req at %0d", L1_SLOT_FREE, pm_req_fall[L1_SLOT_FREE]
+               ));
     end
   endfunction
 
@@ -572,8 +580,8 @@
     while (slots_seen < 5) @(negedge clk);
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (slot_ports[port] && pm_l1_entries[port] < 4) begin
-        tb_error($sformatf("l1_slot: port %0d entered L1 only %0d times in five slot cycles", port,
-                           pm_l1_entries[port]));
+        tb_error($sformatf("l1_slot: port %0d entered L1 only %0d times in five slot cycles", port, pm_l1_entries[port]
+                 ));
       end
     end
 
@@ -603,16 +611,30 @@
       if (!slot_ports[port]) continue;
       expiry = pm_last_traffic[port] + slot_idle_time + 3;
       if (expiry < slot_last_reach + PM_REFUSE_DELAY || expiry >= slot_end_cycle) begin
-        tb_error($sformatf("l1_slot: port %0d's idle time ran out at %0d, outside the window %0d to %0d", port,
-                           expiry, slot_last_reach + PM_REFUSE_DELAY, slot_end_cycle));
+        tb_error($sformatf(
+                 "l1_slot: port %0d's idle time ran out at %0d, outside the window %0d to %0d",
+                 port,
+                 expiry,
+                 slot_last_reach + PM_REFUSE_DELAY,
+                 slot_end_cycle
+                 ));
       end
       if (pm_req_rise[port] < slot_end_cycle) begin
-        tb_error($sformatf("l1_slot: port %0d raised l1_req at %0d, inside the window of the slot ending at %0d",
-                           port, pm_req_rise[port], slot_end_cycle));
+        tb_error($sformatf(
+                 "l1_slot: port %0d raised l1_req at %0d, inside the window of the slot ending at %0d",
+                 port,
+                 pm_req_rise[port],
+                 slot_end_cycle
+                 ));
       end
       if (pm_l1_entries[port] != entries[port] + 1 || pm_l1_entry[port] < slot_end_cycle) begin
-        tb_error($sformatf("l1_slot: port %0d entered L1 %0d times, the last at %0d, the slot ended at %0d", port,
-                           pm_l1_entries[port] - entries[port], pm_l1_entry[port], slot_end_cycle));
+        tb_error($sformatf(
+                 "l1_slot: port %0d entered L1 %0d times, the last at %0d, the slot ended at %0d",
+                 port,
+                 pm_l1_entries[port] - entries[port],
+                 pm_l1_entry[port],
+                 slot_end_cycle
+                 ));
       end
     end
     free_watch = 1'b0;
@@ -704,16 +726,20 @@
         if (delay > d3hot_delay_worst) d3hot_delay_worst = delay;
         if (delay < d3hot_delay_least) d3hot_delay_least = delay;
         if (delay != PM_D3HOT_DELAY) begin
-          tb_error($sformatf("d3hot: port %0d raised l1_req %0d cycles after its last traffic, expected %0d",
-                             d3hot_port, delay, PM_D3HOT_DELAY));
+          tb_error($sformatf(
+                   "d3hot: port %0d raised l1_req %0d cycles after its last traffic, expected %0d",
+                   d3hot_port,
+                   delay,
+                   PM_D3HOT_DELAY
+                   ));
         end
       end
     end
     if (quiet_watch) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         if (pm_l1_req[port] || pm_req_rise[port] >= quiet_from) begin
-          tb_error($sformatf("port %0d raised l1_req at %0d with L1 disabled and its function in D0", port,
-                             pm_req_rise[port]));
+          tb_error($sformatf(
+                   "port %0d raised l1_req at %0d with L1 disabled and its function in D0", port, pm_req_rise[port]));
           quiet_watch = 1'b0;
         end
       end
@@ -797,8 +823,11 @@
     wait_quiet();
     repeat (20) @(negedge clk);
     if (pm_l1_entries[port] != entries + 1 || !pm_in_l1[port]) begin
-      tb_error($sformatf("d3hot: port %0d did not leave L1 for a configuration request and return (%0d entries)",
-                         port, pm_l1_entries[port] - entries));
+      tb_error($sformatf(
+               "d3hot: port %0d did not leave L1 for a configuration request and return (%0d entries)",
+               port,
+               pm_l1_entries[port] - entries
+               ));
     end
     d3hot_watch = 1'b0;
     if (d3hot_rises == 0) tb_error("d3hot: no L1 request after traffic in D3hot was timed");
@@ -811,7 +840,7 @@
     apb_write(reg_address(port, REG_PMCSR), 0, 'h3);
     source_quiet[port] = 1'b0;
     repeat (PM_SETTLE) @(negedge clk);
-    quiet_from = cycle;
+    quiet_from  = cycle;
     quiet_watch = 1'b1;
     for (int index = 0; index < 4; index++) begin
       send_expect(0, port, make_mem(1'b1, mem_base(port) + 'h400 + 'h40 * index, 8, 0, 0, ROOT_ID, 6));
@@ -826,7 +855,7 @@
     $display("RESULT d3hot_l1_req_delay_max_cycles=%0d", d3hot_delay_worst);
   endtask
 
-  // PM RESETS: a link down and a core reset while in L1, each with an access in the first cycle after
+  // PM RESETS: a link down, a core reset and a hot reset while in L1, each with an access in the first cycle after
   task automatic test_pm_resets();
     int idle_time;
     int worst;
@@ -861,7 +890,7 @@
     for (int index = 0; index < NUM_PORTS; index++) preload_first_beat(index);
     wait_links_up();
     for (int index = 0; index < NUM_PORTS; index++) check_first_beat(index, "core reset in L1");
-    quiet_from = cycle;
+    quiet_from  = cycle;
     quiet_watch = 1'b1;
     apb_read(PM_L1_ENABLE);
     apb_read(PM_IDLE_TIME);
@@ -875,5 +904,24 @@
     apb_write(PM_L1_ENABLE, 32'(pm_all_ports()));
     from = cycle;
     wait_all_l1(pm_all_ports(), idle_time, from, "enabled again after the reset", worst);
+
+    // Upstream link down while in L1, a hot reset, with the power registers read while it lasts
+    note_phase("hot reset in L1");
+    link_hold_down[0] = 1'b1;
+    wait_link(0, LINK_DOWN);
+    while (rx_fc_valid != '0) @(negedge clk);
+    for (int index = 0; index < NUM_PORTS; index++) rx_queue[index].delete();
+    apb_read(PM_L1_ENABLE);
+    apb_read(PM_IDLE_TIME);
+    repeat (100) @(negedge clk);
+    for (int index = 0; index < NUM_PORTS; index++) preload_first_beat(index);
+    link_hold_down[0] = 1'b0;
+    wait_links_up();
+    for (int index = 0; index < NUM_PORTS; index++) check_first_beat(index, "hot reset in L1");
+    quiet_from  = cycle;
+    quiet_watch = 1'b1;
+    configure();
+    repeat ('h1000 + 200) @(negedge clk);
+    quiet_watch = 1'b0;
     $display("RESULT pm_resets_l1_entry_max_cycles=%0d", worst);
   endtask
