@@ -100,11 +100,12 @@
 
   task automatic wait_freed(input int port, input string what);
     longint start;
+    bit freed;
     start = cycle;
-    while (!port_freed(
-        port
-    )) begin
+    freed = port_freed(port);
+    while (!freed) begin
       @(negedge clk);
+      freed = port_freed(port);
       if (cycle - start > 5000) begin
         tb_error($sformatf("%s: port %0d still holds received TLPs after 5000 cycles", what, port));
         return;
@@ -275,7 +276,7 @@
       end
       if (tx_valid[port] !== 1'b0) seen = {seen, " tx_valid"};
       if (seen == "") continue;
-      if (enable_watch[port] && !pm_in_l1[port]) begin
+      if (enable_watch[port] && pm_l1_entry[port] < pm_last_traffic[port]) begin
         if (verbose) $display("[%0d] port %0d enables after its traffic:%s", cycle, port, seen);
         enable_trail[port]++;
         continue;
