@@ -515,6 +515,19 @@
     end
   endfunction
 
+  // Waits until the monitor has seen the given number of slots end, at most a table cycle each
+  task automatic wait_slots(input int count);
+    longint start;
+    start = longint'(ptp_time_ns);
+    while (slots_seen < count) begin
+      @(negedge clk);
+      if (longint'(ptp_time_ns) - start > longint'(L1_SLOT_LEAD_NS + count * (L1_SLOT_NS + L1_SLOT_GAP_NS))) begin
+        tb_error($sformatf("l1_slot: %0d of %0d slots seen to end", slots_seen, count));
+        return;
+      end
+    end
+  endtask
+
   task automatic wait_ptp(input longint target);
     while (longint'(ptp_time_ns) < target) @(negedge clk);
   endtask
@@ -573,12 +586,12 @@
 
     // Idle ports enter L1 between slots and leave it ahead of each
     note_phase("slots with idle ports");
-    while (slots_seen < 2) @(negedge clk);
+    wait_slots(2);
     wait_ptp(slot_start - L1_SLOT_GAP_NS + 1000);
     check_pm_status(shown, '0, shown, "between slots");
     wait_ptp(slot_start + L1_SLOT_NS / 4);
     check_pm_status(shown, slot_ports, shown, "in a slot");
-    while (slots_seen < 5) @(negedge clk);
+    wait_slots(5);
     for (int port = 0; port < NUM_PORTS; port++) begin
       if (slot_ports[port] && pm_l1_entries[port] < 4) begin
         tb_error($sformatf("l1_slot: port %0d entered L1 only %0d times in five slot cycles", port, pm_l1_entries[port]
@@ -605,7 +618,7 @@
     end
     repeat (20) @(negedge clk);
     for (int port = 0; port < NUM_PORTS; port++) entries[port] = pm_l1_entries[port];
-    while (slots_seen < slots + 1) @(negedge clk);
+    wait_slots(slots + 1);
     repeat (PM_REARM_LIMIT + 10) @(negedge clk);
     for (int port = 0; port < NUM_PORTS; port++) begin
       longint expiry;
