@@ -137,7 +137,7 @@ module tb_link
           if (down_delay > 0) down_delay--;
           case (state)
             LINK_IS_UP: begin
-              if (l1_req && l1_accept[PORT] && rx_idle() && !tx_busy[PORT]) begin
+              if (l1_req && l1_accept[PORT] && rx_idle() && !tx_busy[PORT] && tx_valid !== 1'b1) begin
                 if (state_count >= 4) begin
                   state  = LINK_IN_L1;
                   l1_ack = 1'b1;
@@ -145,7 +145,7 @@ module tb_link
               end else state_count = 0;
             end
             LINK_IN_L1: begin
-              if (!l1_req || !rx_idle()) begin
+              if (!l1_req || !rx_idle() || tx_valid === 1'b1) begin
                 state = LINK_RECOVERING;
                 state_count = 8;
                 l1_ack = 1'b0;
@@ -536,6 +536,66 @@ module tb_link
     end
   endfunction
 
+  // LINK POWER MONITOR
+  localparam int CREDIT_BITS = NUM_VC * (3 * FC_HDR_W + 3 * FC_DATA_W);
+
+  logic [CREDIT_BITS-1:0] credits_before;
+  bit fc_valid_before;
+  bit [1:0] beats_before;  // a beat or tx_valid in each of the two cycles before
+
+  initial begin
+    fc_valid_before = 1'b0;
+    beats_before = '0;
+    pm_last_traffic[PORT] = 0;
+    pm_req_rise[PORT] = -1;
+    pm_req_fall[PORT] = -1;
+    pm_l1_entry[PORT] = -1;
+    pm_l1_exit[PORT] = -1;
+    pm_slice_up[PORT] = 0;
+    pm_l1_entries[PORT] = 0;
+    pm_l1_req[PORT] = 1'b0;
+    pm_in_l1[PORT] = 1'b0;
+  end
+
+  function automatic void pm_sample();
+    logic [CREDIT_BITS-1:0] credits;
+    bit in_l1;
+    bit beat;
+    credits = {rx_fc_ph, rx_fc_pd, rx_fc_nph, rx_fc_npd, rx_fc_cplh, rx_fc_cpld};
+    beat = (rx_valid && rx_ready) || tx_valid === 1'b1;
+    if (beat) pm_last_traffic[PORT] = cycle;
+    if (l1_req === 1'b1 && beats_before[1]) begin
+      tb_error($sformatf("port %0d: l1_req high two cycles after a beat on the port", PORT));
+    end
+    beats_before = {beats_before[0], beat};
+    if (rx_fc_valid && fc_valid_before && credits !== credits_before) pm_last_traffic[PORT] = cycle;
+    if (rx_fc_valid && !fc_valid_before) pm_slice_up[PORT] = cycle;
+
+    if (l1_req === 1'b1 && (!rx_fc_valid || !fc_valid_before)) begin
+      tb_error($sformatf(
+               "port %0d: l1_req high %s (link_state %0d, link_rst_req %b)",
+               PORT,
+               rx_fc_valid ? "in the first cycle out of slice reset" : "with the slice in reset",
+               link_state,
+               link_rst_req
+               ));
+    end
+    if (l1_req === 1'b1 && !pm_l1_req[PORT]) pm_req_rise[PORT] = cycle;
+    if (l1_req !== 1'b1 && pm_l1_req[PORT]) pm_req_fall[PORT] = cycle;
+    pm_l1_req[PORT] = l1_req === 1'b1;
+
+    in_l1 = l1_ack && link_state == LINK_L1;
+    if (in_l1 && !pm_in_l1[PORT]) begin
+      pm_l1_entry[PORT] = cycle;
+      pm_l1_entries[PORT]++;
+    end
+    if (!in_l1 && pm_in_l1[PORT]) pm_l1_exit[PORT] = cycle;
+    pm_in_l1[PORT]  = in_l1;
+
+    credits_before  = credits;
+    fc_valid_before = rx_fc_valid;
+  endfunction
+
   // EDGES
   // One process an edge keeps the draws of each random stream in a fixed order.
   always @(negedge clk) begin
@@ -547,6 +607,7 @@ module tb_link
 
   always @(posedge clk) begin
     if (started) begin
+      pm_sample();
       rx_sample();
       tx_sample();
     end
