@@ -137,7 +137,10 @@ module tb_link
           if (down_delay > 0) down_delay--;
           case (state)
             LINK_IS_UP: begin
-              if (l1_req && l1_accept[PORT] && rx_idle() && !tx_busy[PORT]) begin
+              if (link_recovery[PORT]) begin
+                state = LINK_RECOVERING;
+                state_count = 1;
+              end else if (l1_req && l1_accept[PORT] && rx_idle() && !tx_busy[PORT]) begin
                 if (state_count >= 4) begin
                   state  = LINK_IN_L1;
                   l1_ack = 1'b1;
@@ -152,7 +155,8 @@ module tb_link
               end
             end
             default: begin
-              if (state_count <= 1) begin
+              if (link_recovery[PORT]) state_count = 1;
+              else if (state_count <= 1) begin
                 state = LINK_IS_UP;
                 state_count = 0;
               end else state_count--;
@@ -209,6 +213,9 @@ module tb_link
   int   rx_data_count;
   int   rx_tokens;
   bit   rx_fresh;  // the slice has just left reset and has taken no beat yet
+  bit   rx_held;
+  bit   rx_kick;  // the hold has just been released
+  int   rx_wait;  // idle cycles the test asked for before the next beat
 
   function automatic void rx_start();
     rx_cur = rx_queue[PORT].pop_front();
@@ -217,6 +224,7 @@ module tb_link
     rx_beats = (rx_cur.ndw + BEAT_DW - 1) / BEAT_DW;
     rx_consumed[rx_vc][rx_hdr_kind] += 1;
     rx_consumed[rx_vc][rx_hdr_kind+1] += rx_data_count;
+    rx_wait = rx_cur.idle_before;
     rx_busy[PORT] = 1'b1;
   endfunction
 
@@ -267,6 +275,9 @@ module tb_link
     rx_nullify = 1'b0;
     rx_tokens = 0;
     rx_fresh = 1'b1;
+    rx_held = 1'b0;
+    rx_kick = 1'b0;
+    rx_wait = 0;
     rx_busy[PORT] = 1'b0;
     rx_credits_reset();
   end
@@ -277,18 +288,23 @@ module tb_link
     rx_eop = 1'b0;
     rx_nullify = 1'b0;
     rx_dwen = '0;
+    rx_kick = rx_held && !rx_hold[PORT];
+    rx_held = rx_hold[PORT];
 
     if (!rx_fc_valid) begin
       rx_abandon();
       rx_credits_reset();
       rx_fresh = 1'b1;
     end else if (state == LINK_IS_UP) begin
-      if (!rx_busy[PORT] && rx_queue[PORT].size() != 0) begin
+      if (!rx_busy[PORT] && rx_queue[PORT].size() != 0 && !rx_hold[PORT]) begin
         if (rx_head_fits()) rx_start();
         else if (rx_data_count > advertised(rx_vc, rx_hdr_kind + 1)) rx_refuse();
       end
       // The first beat after a reset goes at once, to test that the switch takes it
-      if (rx_busy[PORT] && (rx_fresh || ((!rx_pace[PORT] || rx_tokens > 0) && !rnd_pct(PORT, rx_gap_pct[PORT])))) begin
+      if (rx_busy[PORT] && !rx_fresh && !rx_kick && rx_wait > 0) rx_wait--;
+      else if (rx_busy[PORT] && (rx_fresh || rx_kick || ((!rx_pace[PORT] || rx_tokens > 0) && !rnd_pct(
+                   PORT, rx_gap_pct[PORT])))) begin
+        if (rx_kick) rx_kick_offer[PORT] = cycle;
         rx_valid = 1'b1;
         rx_sop = rx_beat == 0;
         rx_eop = rx_beat == rx_beats - 1;
@@ -338,6 +354,7 @@ module tb_link
         rx_last_sop[PORT] = cycle;
       end
       rx_beat++;
+      rx_wait = rx_cur.beat_gap;
       if (rx_eop) begin
         rx_cur.eop_cycle = cycle;
         cm_rx_tlp(PORT, rx_cur.dw, rx_cur.ndw, int'(rx_cur.nullify), rx_cur.sop_cycle, cycle);

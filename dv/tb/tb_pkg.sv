@@ -68,6 +68,8 @@ package tb_pkg;
     int     dw[MAX_DW];
     int     ndw;         // dwords sent, which may differ from the header on purpose
     bit     nullify;
+    int     idle_before;  // idle cycles ahead of the sop beat
+    int     beat_gap;     // idle cycles after every beat but the last
     longint sop_cycle;
     longint eop_cycle;
   } tlp_t;
@@ -150,6 +152,8 @@ package tb_pkg;
   bit link_hold_down[NUM_PORTS];  // the test takes the link down
   int train_cycles[NUM_PORTS];  // from a reset request cleared to L0
   bit l1_accept[NUM_PORTS];
+  bit link_recovery[NUM_PORTS];  // the partner holds the link in Recovery
+  bit rx_hold[NUM_PORTS];  // no TLP starts; on release the next one goes at once
 
   // LINK PARTNER STATE AND STATISTICS
   tlp_t rx_queue[NUM_PORTS][$];
@@ -159,6 +163,7 @@ package tb_pkg;
   longint rx_link_bytes[NUM_PORTS];
   longint rx_last_sop[NUM_PORTS];
   longint rx_first_sop[NUM_PORTS];  // first beat after the slice's latest reset
+  longint rx_kick_offer[NUM_PORTS];  // first beat offered as a hold was released
   longint tx_tlps[NUM_PORTS];
   longint tx_good[NUM_PORTS];
   longint tx_nullified[NUM_PORTS];
@@ -185,6 +190,8 @@ package tb_pkg;
       link_hold_down[port] = 1'b0;
       train_cycles[port] = 40 + 8 * port;
       l1_accept[port] = 1'b1;
+      link_recovery[port] = 1'b0;
+      rx_hold[port] = 1'b0;
       for (int vc = 0; vc < NUM_VC; vc++) begin
         partner_credit[port][vc][FC_PH]   = 64;
         partner_credit[port][vc][FC_PD]   = 1024;
@@ -350,6 +357,8 @@ package tb_pkg;
     for (int index = 0; index < MAX_DW; index++) tlp.dw[index] = 0;
     tlp.ndw = 0;
     tlp.nullify = 1'b0;
+    tlp.idle_before = 0;
+    tlp.beat_gap = 0;
     tlp.sop_cycle = 0;
     tlp.eop_cycle = 0;
     return tlp;

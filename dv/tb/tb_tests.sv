@@ -1879,6 +1879,8 @@ module tb_tests
     stop_traffic();
   endtask
 
+  `include "tb_tests_flush.svh"
+
   // Link partner credits are taken at link up, so they are set before the bring-up
   function automatic void setup_test();
     case (test_name)
@@ -1908,6 +1910,7 @@ module tb_tests
       end
       default:  ;
     endcase
+    setup_flush_test();
   endfunction
 
   task automatic run_test();
@@ -1925,6 +1928,17 @@ module tb_tests
       "resets": test_resets();
       "latency": test_latency();
       "throughput": test_throughput();
+      "flush_return": test_flush_return();
+      "flush_stall": test_flush_stall();
+      "flush_cfg_wait": test_flush_cfg_wait();
+      "flush_accepted": test_flush_accepted();
+      "tx_stall": test_tx_stall();
+      "reset_each": test_reset_each();
+      "order_killed_reach": test_order_killed_reach();
+      "order_killed_head": test_order_killed_head();
+      "order_bcast_skip": test_order_bcast_skip();
+      "order_bcast_lag": test_order_bcast_lag();
+      "order_ido_summary": test_order_ido_summary();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
