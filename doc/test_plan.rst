@@ -60,6 +60,66 @@ throughput       every port offers 512-byte writes, reads and completions to
                  permutation are measured too, for information
 ================ ==========================================================
 
+Link-down, stall and ordering cases
+-----------------------------------
+
+These top-level tests aim at the flush of a port whose link goes down, at
+long egress stalls and at the counterexamples of the ordering models. The
+link partners can hold a link in Recovery, hold back the start of TLPs on a
+port until a chosen cycle, and pace a single TLP by idle cycles before its
+first beat and between its beats. Where a test checks a flush, every request
+queued to the port is found either on that port before its link went down or
+as a UR completion at its requester, never both and never neither, and
+nothing queued before the link went down leaves after it comes back.
+
+=================== ========================================================
+test                stimulus
+=================== ========================================================
+flush_return        writes, reads, I/O and completions from the upstream and
+                    a downstream port queued to a port whose egress is
+                    stalled or draining slowly; its link goes down for one
+                    or 40 cycles and trains again at once; new TLPs follow
+flush_stall         reads and writes held in the egress by ``tx_ready`` low,
+                    by Recovery, or by a slow drain that stops halfway, when
+                    the link goes down
+flush_cfg_wait      the upstream partner gives one completion credit, so
+                    configuration reads wait in the switch; reads from the
+                    upstream and a downstream port queued to a stalled port
+                    whose link goes down, then its Secondary Bus Reset; the
+                    port must carry new TLPs and the downstream requester
+                    must get its UR completions before the credit returns
+flush_accepted      a 512-byte write behind a 512-byte write to a slow port
+                    on one ingress stream; its egress goes down and up at
+                    16 offsets, and the partner's credits allow one more
+                    512-byte write after the link returns
+tx_stall            every port loaded; ``tx_ready`` low for 5,000 cycles on
+                    one downstream port, then on the upstream port, 6,000
+                    cycles on every port, and 3,000 cycles of Recovery on
+                    every port; ``rx_ready`` must stay high and every port
+                    must carry traffic again within 3,000 cycles
+reset_each          each downstream link down alone in mid-traffic, with a
+                    TLP on every port and an APB setup phase in the first
+                    cycle of the returning slice; the upstream link down in
+                    mid-traffic with a beat in each slice's first cycle and
+                    the APB access in the upstream slice's first cycle (the
+                    core reset alone is in ``resets``)
+order_killed_reach  a posted write nullified after cut-through, followed on
+                    the same ingress by a read or completion 0 to 7 cycles
+                    after its eop, which must leave within 3,000 cycles
+order_killed_head   a short nullified posted write arriving 0 to 39 cycles
+                    into a 512-byte write from another ingress, with a
+                    512-byte write behind it that must leave exactly once
+order_bcast_skip    a broadcast, the link of one port down, a second
+                    broadcast held at a stalled port, the link back up and
+                    a posted write to it
+order_bcast_lag     broadcast, posted write, broadcast, posted write, with
+                    the first broadcast held at one port for 0 to 15 cycles
+                    after the last of them arrives
+order_ido_summary   two posted TLPs with different requester IDs, then an
+                    IDO read or completion with the ID of the first or the
+                    second, while the egress has no posted credit
+=================== ========================================================
+
 Unit tests
 ----------
 
