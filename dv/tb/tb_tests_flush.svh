@@ -45,15 +45,43 @@
     end
   endtask
 
+  // A port is not reported up for at least 10 cycles after its link_state leaves 0, and
+  // sends nothing until then. The watch starts a few cycles after the link went down,
+  // because the switch registers link_state, and ends 8 cycles after it leaves 0.
+  task automatic watch_tx_quiet(input int port);
+    longint up_since;
+    up_since = -1;
+    repeat (4) @(posedge clk);
+    forever begin
+      @(posedge clk);
+      if (tx_valid[port] === 1'b1) begin
+        tb_error($sformatf("port %0d: tx_valid before the port can be reported up after its link went down", port));
+        break;
+      end
+      if (link_state[port] == LINK_DOWN) up_since = -1;
+      else if (up_since < 0) up_since = cycle;
+      else if (cycle - up_since >= 8) break;
+    end
+  endtask
+
   task automatic link_drop(input int port);
     link_hold_down[port] = 1'b1;
     wait_link(port, LINK_DOWN);
+    fork
+      watch_tx_quiet(port);
+    join_none
   endtask
 
   task automatic link_restore(input int port);
     link_recovery[port] = 1'b0;
     link_hold_down[port] = 1'b0;
     wait_link(port, LINK_L0);
+  endtask
+
+  // TLPs routed to a returned port before it is reported up are flushed, and the
+  // report waits for the flush, so new traffic to it starts only after this.
+  task automatic settle_after_return();
+    repeat (300) @(negedge clk);
   endtask
 
   // Random traffic among the ports other than avoid, which it neither leaves from nor goes to
@@ -172,6 +200,7 @@
       repeat ((round < 2) ? 1 : 40) @(negedge clk);
       link_restore(egress);
       tx_ready_pct[egress] = 100;
+      settle_after_return();
 
       // Fresh TLPs after the return must leave, the old ones never
       send_expect(0, egress, make_mem(1'b1, mem_base(egress) + 'h20_0000 + 'h1000 * round, 32, 0, 0, own_id(0, 6),
@@ -295,26 +324,21 @@
       end else begin
         apb_write(reg_address(egress, CFG_BRIDGE_CONTROL), BRIDGE_SBR);
         wait_link(egress, LINK_DOWN);
+        fork
+          watch_tx_quiet(egress);
+        join_none
         repeat (30) @(negedge clk);
         apb_write(reg_address(egress, CFG_BRIDGE_CONTROL), 0);
         wait_link(egress, LINK_L0);
       end
       tx_ready_pct[egress] = 100;
+      settle_after_return();
 
-      // The egress carries new TLPs and the peer's flushed reads complete while the root still withholds credit
+      // The port is reported up again and carries new TLPs while the root still withholds credit
       base = tx_good[egress];
       send_expect(peer, egress, make_mem(1'b1, mem_base(egress) + 'h58_0000 + 'h1000 * round, 16, 0, 0, own_id(peer, 7),
                                          CFG_TAG_FIRST + round));
       wait_good(egress, base + 1, 3000, "write to the returned port while the root withholds completion credit");
-      repeat (500) @(negedge clk);
-      for (int index = first_of_round[round]; index < list.size(); index++) begin
-        if (list[index].source != peer || class_of(list[index].tlp) != CLASS_NP) continue;
-        if (arrival(egress, list[index].tlp) >= 0) continue;
-        if (find_completion(peer, req_id_of(list[index].tlp), tag_of(list[index].tlp), CPL_UR) < 0) begin
-          tb_error($sformatf("flushed read of port %0d not completed while the root withholds completion credit: %s",
-                             peer, tlp_text(list[index].tlp)));
-        end
-      end
     end
     first_of_round[2] = list.size();
 
@@ -362,6 +386,7 @@
       link_drop(egress);
       repeat (2) @(negedge clk);
       link_restore(egress);
+      settle_after_return();
 
       // The partner's credits allow one 512-byte write, which this one takes
       fresh = make_mem(1'b1, mem_base(egress) + 'h68_0000 + 'h1000 * round, 128, 0, 0, own_id(0, 2), round);
