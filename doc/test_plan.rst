@@ -70,7 +70,10 @@ port until a chosen cycle, and pace a single TLP by idle cycles before its
 first beat and between its beats. Where a test checks a flush, every request
 queued to the port is found either on that port before its link went down or
 as a UR completion at its requester, never both and never neither, and
-nothing queued before the link went down leaves after it comes back.
+nothing queued before the link went down leaves after it comes back. The
+port must keep ``tx_valid`` low from a few cycles after its link goes down
+until 8 cycles after ``link_state`` leaves 0, and new TLPs are sent to it
+only 300 cycles after its return, once it can be reported up.
 
 =================== ========================================================
 test                stimulus
@@ -78,7 +81,10 @@ test                stimulus
 flush_return        writes, reads, I/O and completions from the upstream and
                     a downstream port queued to a port whose egress is
                     stalled or draining slowly; its link goes down for one
-                    or 40 cycles and trains again at once; new TLPs follow
+                    or about 40 cycles and trains again at once; with the
+                    longer down time a read arrives while the link is down
+                    and another in the first cycles of L0, and both must be
+                    completed with UR; new TLPs follow
 flush_stall         reads and writes held in the egress by ``tx_ready`` low,
                     by Recovery, or by a slow drain that stops halfway, when
                     the link goes down
@@ -86,8 +92,8 @@ flush_cfg_wait      the upstream partner gives one completion credit, so
                     configuration reads wait in the switch; reads from the
                     upstream and a downstream port queued to a stalled port
                     whose link goes down, then its Secondary Bus Reset; the
-                    port must carry new TLPs and the downstream requester
-                    must get its UR completions before the credit returns
+                    port must carry new TLPs before the credit returns, and
+                    every request must complete after it
 flush_accepted      a 512-byte write behind a 512-byte write to a slow port
                     on one ingress stream; its egress goes down and up at
                     16 offsets, and the partner's credits allow one more

@@ -38,7 +38,7 @@
     start = cycle;
     while (rx_tlps[port] < target) begin
       @(negedge clk);
-      if (cycle - start > 20000) begin
+      if (cycle - start > 5000) begin
         tb_error($sformatf("%s: port %0d took %0d of %0d TLPs", what, port, rx_tlps[port], target));
         return;
       end
@@ -173,6 +173,38 @@
     for (int port = 0; port < NUM_PORTS; port++) wait_taken(port, target[port], "requests ahead of a link-down");
   endtask
 
+  // A read that arrives while the link is down, and one whose first beat arrives in the first
+  // cycles of L0, when the port cannot yet be reported up; both are completed with UR.
+  task automatic routed_while_down(inout pending_t list[$], input int egress, input int peer, input int round);
+    pending_t entry;
+    longint start;
+    entry.source = peer;
+    repeat (10) @(negedge clk);
+    entry.tlp = make_mem(1'b0, mem_base(egress) + 'h18_0000 + 'h1000 * round, 1, 0, 0, own_id(peer, 6),
+                         CFG_TAG_FIRST + round);
+    rx_queue[peer].push_front(entry.tlp);
+    list.push_back(entry);
+    start = cycle;
+    while (rx_queue[peer].size() != 0 && same_tlp(rx_queue[peer][0], entry.tlp)) begin
+      @(negedge clk);
+      if (cycle - start > 2000) begin
+        tb_error($sformatf("port %0d never sent the read to a down port", peer));
+        break;
+      end
+    end
+    rx_hold[peer] = 1'b1;
+    while (rx_busy[peer]) @(negedge clk);
+    entry.tlp = make_mem(1'b0, mem_base(egress) + 'h18_0800 + 'h1000 * round, 1, 0, 0, own_id(peer, 7),
+                         CFG_TAG_FIRST + round);
+    rx_queue[peer].push_front(entry.tlp);
+    list.push_back(entry);
+    repeat (30) @(negedge clk);
+    link_hold_down[egress] = 1'b0;
+    while (link_state[egress] != LINK_L0) @(negedge clk);
+    rx_hold[peer] = 1'b0;
+    wait_link(egress, LINK_L0);
+  endtask
+
   task automatic test_flush_return();
     int egress;
     int peer;
@@ -197,8 +229,12 @@
       repeat (200) @(negedge clk);
       mark_down = tx_log[egress].size();
       link_drop(egress);
-      repeat ((round < 2) ? 1 : 40) @(negedge clk);
-      link_restore(egress);
+      if (round < 2) begin
+        repeat (1) @(negedge clk);
+        link_restore(egress);
+      end else begin
+        routed_while_down(list, egress, peer, round);
+      end
       tx_ready_pct[egress] = 100;
       settle_after_return();
 
