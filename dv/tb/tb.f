@@ -1,3 +1,4 @@
++incdir+.
 ../model/cps_model_pkg.sv
 tb_pkg.sv
 tb_link.sv

@@ -8,6 +8,8 @@
     return (port == 0) ? OWN_DEVICE + index : endpoint_id(port) | (OWN_DEVICE + index);
   endfunction
 
+  // The status field alone of the word is read, and an int indexes the per-port log
+  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int cpl_status_of(input tlp_t tlp);
     logic [31:0] word;
     word = tlp.dw[1];
@@ -15,8 +17,6 @@
   endfunction
 
   // Index of a good completion to req_id and tag that left at port, or -1
-  // An int index of a per-port array leaves its upper bits unread
-  /* verilator lint_off UNUSEDSIGNAL */
   function automatic int find_completion(input int port, input int req_id, input int tag, input int status);
     for (int index = 0; index < tx_log[port].size(); index++) begin
       tlp_t seen;
@@ -144,7 +144,7 @@
     tag = CFG_TAG_FIRST + round;
     for (int index = 0; index < 4; index++) begin
       longint unsigned address;
-      address = mem_base(egress) + 'h10_0000 + 'h1000 * (16 * round + index);
+      address = mem_base(egress) + 'h10_0000 + 'h1000 * (longint'(16 * round) + longint'(index));
       entry.source = 0;
       entry.tlp = make_mem(1'b1, address, (index % 2 == 0) ? 16 : 128, 0, 0, own_id(0, index), tag);
       list.push_back(entry);
@@ -282,7 +282,7 @@
       if (mode == 2) tx_ready_pct[egress] = 3;
       for (int index = 0; index < 8; index++) begin
         longint unsigned address;
-        address = mem_base(egress) + 'h40_0000 + 'h1000 * (16 * round + index);
+        address = mem_base(egress) + 'h40_0000 + 'h1000 * (longint'(16 * round) + longint'(index));
         entry.source = (index % 2 == 0) ? 0 : peer;
         entry.tlp = make_mem(1'b0, address, 1 + index, (index == 7) ? 6 : 0, 0, own_id(entry.source, index),
                              CFG_TAG_FIRST + round);
@@ -313,7 +313,7 @@
     pending_t entry;
     for (int index = 0; index < 6; index++) begin
       longint unsigned address;
-      address = mem_base(egress) + 'h50_0000 + 'h1000 * (8 * round + index);
+      address = mem_base(egress) + 'h50_0000 + 'h1000 * (longint'(8 * round) + longint'(index));
       entry.source = (index < 3) ? 0 : peer;
       entry.tlp = make_mem(1'b0, address, 4, 0, 0, own_id(entry.source, index), CFG_TAG_FIRST + round);
       batch.push_back(entry);
