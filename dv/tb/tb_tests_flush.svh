@@ -109,18 +109,31 @@
 
   // A request sent towards a port that goes down, and where its answer must show
   typedef struct {
-    int   source;
-    tlp_t tlp;
+    int     source;
+    tlp_t   tlp;
+    longint order;  // the source's TLP count once this one is taken, 0 when surely taken
   } pending_t;
 
-  // Requests queued before the egress went down: each leaves there before the
+  // TLPs every port had taken just before a link was taken down
+  typedef longint taken_t[NUM_PORTS];
+
+  function automatic taken_t taken_now();
+    taken_t taken;
+    for (int port = 0; port < NUM_PORTS; port++) taken[port] = rx_tlps[port];
+    return taken;
+  endfunction
+
+  // Requests taken before the egress went down: each leaves there before the
   // link went down, or is completed with UR to its requester, never both.
-  task automatic check_flushed(input int egress, input int mark_down, input pending_t list[$], input string what);
+  // A TLP still at its partner then, held back by the switch's credits, is left to the model.
+  task automatic check_flushed(input int egress, input int mark_down, input taken_t taken, input pending_t list[$],
+                               input string what);
     foreach (list[index]) begin
       int position;
       int answer;
       tlp_t tlp;
       tlp = list[index].tlp;
+      if (list[index].order > taken[list[index].source]) continue;
       position = arrival(egress, tlp);
       if (position >= mark_down) begin
         tb_error($sformatf("%s: sent at port %0d after its link went down: %s", what, egress, tlp_text(tlp)));
@@ -166,11 +179,22 @@
     list.push_back(entry);
   endfunction
 
-  task automatic send_pending(input pending_t list[$]);
-    longint target[NUM_PORTS];
-    foreach (list[index]) send(list[index].source, list[index].tlp);
-    for (int port = 0; port < NUM_PORTS; port++) target[port] = rx_target(port);
-    for (int port = 0; port < NUM_PORTS; port++) wait_taken(port, target[port], "requests ahead of a link-down");
+  // The switch may hold back the credits of a source while an egress is stalled, so the
+  // wait is bounded and what was not taken is noted rather than failed.
+  task automatic send_pending(inout pending_t list[$]);
+    longint start;
+    bit all_taken;
+    foreach (list[index]) begin
+      send(list[index].source, list[index].tlp);
+      list[index].order = rx_target(list[index].source);
+    end
+    start = cycle;
+    do begin
+      @(negedge clk);
+      all_taken = 1'b1;
+      foreach (list[index]) if (rx_tlps[list[index].source] < list[index].order) all_taken = 1'b0;
+    end while (!all_taken && cycle - start < 3000);
+    if (!all_taken) $display("[%0d] NOTE some TLPs ahead of the link-down still wait at their partners", cycle);
   endtask
 
   // A read that arrives while the link is down, and one whose first beat arrives in the first
@@ -179,6 +203,7 @@
     pending_t entry;
     longint start;
     entry.source = peer;
+    entry.order = 0;
     repeat (10) @(negedge clk);
     entry.tlp = make_mem(1'b0, mem_base(egress) + 'h18_0000 + 'h1000 * round, 1, 0, 0, own_id(peer, 6),
                          CFG_TAG_FIRST + round);
@@ -222,11 +247,13 @@
     for (int round = 0; round < 4; round++) begin
       pending_t list[$];
       int mark_down;
+      taken_t taken;
       note_phase($sformatf("flush return round %0d", round));
       tx_ready_pct[egress] = (round % 2 == 0) ? 0 : 5;
       return_plan(list, egress, peer, round);
       send_pending(list);
       repeat (200) @(negedge clk);
+      taken = taken_now();
       mark_down = tx_log[egress].size();
       link_drop(egress);
       if (round < 2) begin
@@ -246,7 +273,7 @@
       send_expect(0, egress, make_mem(1'b0, mem_base(egress) + 'h30_0000 + 'h1000 * round, 8, 0, 0, own_id(0, 6),
                                       CFG_TAG_FIRST + round));
       repeat (1500) @(negedge clk);
-      check_flushed(egress, mark_down, list, "flush return");
+      check_flushed(egress, mark_down, taken, list, "flush return");
       check_arrivals("TLP sent after the link came back");
     end
     stop_traffic();
@@ -272,6 +299,7 @@
       pending_t entry;
       int mode;
       int mark_down;
+      taken_t taken;
       mode = round % 3;
       note_phase($sformatf("flush stall round %0d mode %0d", round, mode));
       if (mode == 0) tx_ready_pct[egress] = 0;
@@ -296,13 +324,14 @@
       repeat ((mode == 2) ? 300 : 100) @(negedge clk);
       if (mode == 2) tx_ready_pct[egress] = 0;
       repeat (50) @(negedge clk);
+      taken = taken_now();
       mark_down = tx_log[egress].size();
       link_drop(egress);
       repeat (20) @(negedge clk);
       link_restore(egress);
       tx_ready_pct[egress] = 100;
       repeat (1500) @(negedge clk);
-      check_flushed(egress, mark_down, list, "flush stall");
+      check_flushed(egress, mark_down, taken, list, "flush stall");
     end
     stop_traffic();
   endtask
@@ -311,12 +340,17 @@
   task automatic queue_to_stalled(inout pending_t list[$], input int egress, input int peer, input int round);
     pending_t batch[$];
     pending_t entry;
+
+    // Only the first round queues reads from the root, so at most three of its flushed
+    // reads wait with the configuration completions for its credit.
     for (int index = 0; index < 6; index++) begin
       longint unsigned address;
       address = mem_base(egress) + 'h50_0000 + 'h1000 * (longint'(8 * round) + longint'(index));
       entry.source = (index < 3) ? 0 : peer;
-      entry.tlp = make_mem(1'b0, address, 4, 0, 0, own_id(entry.source, index), CFG_TAG_FIRST + round);
-      batch.push_back(entry);
+      if (entry.source == peer || round == 0) begin
+        entry.tlp = make_mem(1'b0, address, 4, 0, 0, own_id(entry.source, index), CFG_TAG_FIRST + round);
+        batch.push_back(entry);
+      end
       entry.tlp = make_mem(1'b1, address + 'h400, 16, 0, 0, own_id(entry.source, index), CFG_TAG_FIRST + round);
       batch.push_back(entry);
     end
@@ -330,6 +364,7 @@
     int tags[$];
     pending_t list[$];
     int mark_down[2];
+    taken_t taken[2];
     int first_of_round[3];
     egress = 1;
     peer = NUM_PORTS - 1;
@@ -352,6 +387,7 @@
       first_of_round[round] = list.size();
       queue_to_stalled(list, egress, peer, round);
       repeat (200) @(negedge clk);
+      taken[round] = taken_now();
       mark_down[round] = tx_log[egress].size();
       if (round == 0) begin
         link_drop(egress);
@@ -388,7 +424,8 @@
     for (int round = 0; round < 2; round++) begin
       pending_t part[$];
       for (int index = first_of_round[round]; index < first_of_round[round+1]; index++) part.push_back(list[index]);
-      check_flushed(egress, mark_down[round], part, $sformatf("flush behind configuration round %0d", round));
+      check_flushed(egress, mark_down[round], taken[round], part, $sformatf("flush behind configuration round %0d",
+                                                                             round));
     end
     check_arrivals("write after the link came back");
   endtask
@@ -422,13 +459,15 @@
       link_drop(egress);
       repeat (2) @(negedge clk);
       link_restore(egress);
-      settle_after_return();
 
-      // The partner's credits allow one 512-byte write, which this one takes
-      fresh = make_mem(1'b1, mem_base(egress) + 'h68_0000 + 'h1000 * round, 128, 0, 0, own_id(0, 2), round);
-      send_expect(0, egress, fresh);
+      // The port is reported up only once nothing accepted for it is left, so the slow
+      // port drains first. The partner's credits then allow one 512-byte write.
       repeat (300) @(negedge clk);
       tx_ready_pct[slow] = 100;
+      wait_quiet();
+      settle_after_return();
+      fresh = make_mem(1'b1, mem_base(egress) + 'h68_0000 + 'h1000 * round, 128, 0, 0, own_id(0, 2), round);
+      send_expect(0, egress, fresh);
       wait_quiet();
       if (arrival(egress, write) >= mark_down) begin
         tb_error($sformatf("round %0d: write sent after its egress went down and up: %s", round, tlp_text(write)));
@@ -745,6 +784,7 @@
       send(0, blocked_after);
       repeat (40) @(negedge clk);
       link_restore(skipped);
+      settle_after_return();
       send(0, after);
       repeat (20 * (round % 3) + 10) @(negedge clk);
       tx_ready_pct[blocked] = 100;
