@@ -179,8 +179,9 @@
     list.push_back(entry);
   endfunction
 
-  // The switch may hold back the credits of a source while an egress is stalled, so the
-  // wait is bounded and what was not taken is noted rather than failed.
+  // The switch may hold back the credits of a source while an egress is stalled. TLPs
+  // that have not started by then are withdrawn, because one that arrives as the port
+  // comes back may be forwarded or flushed.
   task automatic send_pending(inout pending_t list[$]);
     longint start;
     bit all_taken;
@@ -194,7 +195,28 @@
       all_taken = 1'b1;
       foreach (list[index]) if (rx_tlps[list[index].source] < list[index].order) all_taken = 1'b0;
     end while (!all_taken && cycle - start < 3000);
-    if (!all_taken) $display("[%0d] NOTE some TLPs ahead of the link-down still wait at their partners", cycle);
+    if (all_taken) return;
+    for (int index = list.size() - 1; index >= 0; index--) begin
+      int source;
+      source = list[index].source;
+      for (int queued = 0; queued < rx_queue[source].size(); queued++) begin
+        if (same_tlp(rx_queue[source][queued], list[index].tlp)) begin
+          rx_queue[source].delete(queued);
+          list.delete(index);
+          break;
+        end
+      end
+    end
+    $display("[%0d] NOTE TLPs held back by the switch's credits were withdrawn, %0d remain", cycle, list.size());
+
+    // Deleting a TLP moves nothing ahead of it, so the counts of the rest still hold
+    start = cycle;
+    do begin
+      @(negedge clk);
+      all_taken = 1'b1;
+      foreach (list[index]) if (rx_tlps[list[index].source] < list[index].order) all_taken = 1'b0;
+    end while (!all_taken && cycle - start < 1000);
+    if (!all_taken) tb_error("a TLP that had started at its partner was never taken");
   endtask
 
   // A read that arrives while the link is down, and one whose first beat arrives in the first
