@@ -64,6 +64,7 @@ int cm_model_init(int small_build, int seed) {
   for (int p = 0; p < cm.nports; p++) {
     cm.link_up[p] = 1;
     cm.link_change[p] = -CM_INF;
+    cm.first_tx[p] = -CM_INF;
   }
   cm_cfg_reset(0);
   cm_versions_reset();
@@ -573,7 +574,7 @@ static void null_held_expire(int all) {
 int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop) {
   cm_exp_t *exp;
   char why[512];
-  int result, status = 0;
+  int result, source, status = 0;
 
   cm_advance(eop);
   if (port < 0 || port >= cm.nports || ndw < 1) {
@@ -582,6 +583,7 @@ int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t
   }
   cm_rx_release(cm.now - CM_APB_FLUX);
   null_held_expire(0);
+  if (cm.link_up[port] && cm.first_tx[port] == CM_INF && sop >= cm.link_change[port]) cm.first_tx[port] = sop;
   why[0] = 0;
   result = cm_exp_match(port, dw, ndw, nullified, sop, eop, &exp, why, sizeof(why));
   /* it may be a TLP still held, which began before it */
@@ -589,12 +591,14 @@ int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t
     why[0] = 0;
     result = cm_exp_match(port, dw, ndw, nullified, sop, eop, &exp, why, sizeof(why));
   }
-  if (result == 1 && nullified && port != 0 && cm.link_up[port] &&
+  source = result == 1 && nullified ? nullified_source(port, dw, ndw) : -2;
+  if (result == 1 && nullified && ((port != 0 && cm.link_up[port]) || (source > 0 && cm.link_up[source])) &&
       cm.nnull_held < (int)(sizeof(cm.null_held) / sizeof(cm.null_held[0]))) {
-    /* the port's link reset may have been requested, which shows only when its link goes down */
+    /* the link reset of the port or of the TLP's source may have been requested, which
+     * shows only when that link goes down */
     cm_null_held_t *held = &cm.null_held[cm.nnull_held++];
     held->port = port;
-    held->src = nullified_source(port, dw, ndw);
+    held->src = source;
     held->sop = sop;
     held->eop = eop;
     cps_tlp_format(dw, ndw, held->text, sizeof(held->text));
@@ -735,6 +739,7 @@ void cm_model_port_up(int port, cm_cycle_t cycle) {
   if (port == 0) cm.upstream_down = 0;
   cm.link_up[port] = 1;
   cm.link_change[port] = cycle;
+  cm.first_tx[port] = CM_INF;
   cm_cfg_link_event(port, cycle);
   cm_credit_reset(port);
   cm_rx_release(CM_INF);

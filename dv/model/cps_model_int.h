@@ -18,6 +18,8 @@
 #define CM_LOCAL_LATENCY 256  /* local sink consumes a TLP at most this long after eop */
 #define CM_CREDIT_SLACK 16    /* credit return against a TLP's exit */
 #define CM_RST_REQ_LEAD 16    /* link reset request ahead of the link going down */
+#define CM_REPORT_UP 256      /* a returned port is reported up at most this long after its link */
+#define CM_REPORT_FLUX 4      /* a route lookup this close to the report may see either state */
 #define CM_READ_DEFER 1200    /* status reads are settled this long after the access */
 
 typedef long long cm_cycle_t;
@@ -156,6 +158,7 @@ typedef struct {
   /* links */
   int link_up[CM_MAX_PORTS];
   cm_cycle_t link_change[CM_MAX_PORTS]; /* cycle of the last up or down */
+  cm_cycle_t first_tx[CM_MAX_PORTS];    /* sop of the first TLP sent since the link came up */
   cm_cycle_t down_events[64];
   int ndown_events;
 
