@@ -561,13 +561,13 @@
 
   // RESET EACH: each port's link down alone, with a TLP on every port and an APB access in the first cycle after.
   // The core reset alone is in the resets test, which already checks both in the first cycle.
-  int   first_cycle_port = -1;  // the slice whose first cycle releases the held ports
+  int   first_cycle_port;  // the slice whose first cycle releases the held ports, or -1
   bit   first_cycle_apb;
-  int   first_cycle_errors;
 
   // Released 1 time unit after the edge at which the slice leaves reset, so the partners'
-  // next drive and the APB master's next setup phase land in its first cycle.
-  initial begin : first_cycle_watch
+  // next drive and the APB master's next setup phase land in its first cycle. It is forked
+  // by the test, because one more initial process would change the seed drawn for every test.
+  task automatic first_cycle_watch();
     forever begin
       @(posedge clk);
       #1;
@@ -580,11 +580,10 @@
         @(posedge clk);
         if (first_cycle_apb && (psel !== 1'b1 || penable !== 1'b0)) begin
           tb_error($sformatf("no APB setup phase in the first cycle of port %0d", watched));
-          first_cycle_errors++;
         end
       end
     end
-  end
+  endtask
 
   // Holds every up port but skip, each with a TLP at the head of its queue
   task automatic hold_ports(input int skip);
@@ -635,7 +634,10 @@
       rx_gap_pct[port]   = 10;
       tx_ready_pct[port] = 80;
     end
-    first_cycle_errors = 0;
+    first_cycle_port = -1;
+    fork
+      first_cycle_watch();
+    join_none
     traffic_stop = 1'b0;
     start_traffic();
     repeat (1500) @(negedge clk);
