@@ -817,6 +817,43 @@ static void test_flush_completer(void) {
   clear_status();
 }
 
+/* A returned port is reported up once its flush is done, which shows as its first TLP */
+static void test_report_up(void) {
+  uint32_t up[4], early[4], late[4];
+  int before = cm.errors;
+
+  /* a write from port 3 nullified at the upstream port as port 3's link reset is requested */
+  clear_status();
+  cps_build_mem(up, 1, 0, 0x40000100u, 1, 0xf, 0, 0x0600, 0, 0, 0);
+  up[3] = 0x79;
+  rx(3, up, 4);
+  now += 20;
+  CHECK(tx_null(0, up, 4) == 0, "nullified at the upstream port, undecided for now");
+  now += 6;
+  cm_model_port_down(3, now);
+  CHECK(cm.errors == before, "the link reset of its source explains it");
+  CHECK(outstanding() == 0, "and the write is gone");
+  now += 100;
+  cm_model_port_up(3, now);
+  now += 100;
+  cps_build_mem(early, 1, 0, 0x93000200u, 1, 0xf, 0, 0x0000, 0, 0, 0);
+  early[3] = 0x77;
+  rx(0, early, 4);
+  now += 30;
+  CHECK(outstanding() == 0, "a write to a port that has sent nothing since its return may be flushed");
+  CHECK(tx(3, early, 4) == 0, "or leave");
+  now += 20;
+  cps_build_mem(late, 1, 0, 0x93000240u, 1, 0xf, 0, 0x0000, 0, 0, 0);
+  late[3] = 0x78;
+  rx(0, late, 4);
+  now += 30;
+  CHECK(outstanding() == 1, "a write routed after the port's first TLP must leave (%d)", outstanding());
+  CHECK(tx(3, late, 4) == 0, "and does");
+  CHECK(cm.errors == before, "no model error in the up report test");
+  now += 300;
+  clear_status();
+}
+
 /* APB window writes that reach back, alternatives, link reset requests */
 static void move_window_by_apb(cm_cycle_t pready, uint32_t value) {
   cm_advance(pready);
@@ -986,6 +1023,7 @@ int main(void) {
   test_d3hot();
   test_length_rules();
   test_flush_completer();
+  test_report_up();
   test_uncertainty();
   test_random(20000);
   test_errors_and_resets();
@@ -1003,6 +1041,7 @@ int main(void) {
   test_d3hot();
   test_length_rules();
   test_flush_completer();
+  test_report_up();
   test_random(5000);
   CHECK(cm_model_final_check() == deliberate, "small build: %d model errors, %d deliberate", cm.errors, deliberate);
 
