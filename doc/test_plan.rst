@@ -75,6 +75,14 @@ port must keep ``tx_valid`` low from a few cycles after its link goes down
 until 8 cycles after ``link_state`` leaves 0, and new TLPs are sent to it
 only 300 cycles after its return, once it can be reported up.
 
+The reference model cannot see when a returned port is reported up. It lets
+a TLP routed to that port be forwarded or flushed until the port sends its
+first TLP, and for at most 2,048 cycles after its link came back, because the
+specification gives no bound for the report. A TLP cut through from a
+downstream port may end nullified at any egress once that port's link reset
+is requested, so the model waits for the link to go down before it calls
+such a TLP an error.
+
 =================== ========================================================
 test                stimulus
 =================== ========================================================
