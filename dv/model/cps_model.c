@@ -584,6 +584,11 @@ int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t
   cm_rx_release(cm.now - CM_APB_FLUX);
   null_held_expire(0);
   if (cm.link_up[port] && cm.first_tx[port] == CM_INF && sop >= cm.link_change[port]) cm.first_tx[port] = sop;
+  if (cm.link_up[port] && sop >= cm.link_change[port] && sop < cm.link_change[port] + CM_REPORT_MIN) {
+    cm_error("cycle %lld: a TLP began at port %d %lld cycles after its link came back, before it can be reported up",
+             sop, port, sop - cm.link_change[port]);
+    return 1;
+  }
   why[0] = 0;
   result = cm_exp_match(port, dw, ndw, nullified, sop, eop, &exp, why, sizeof(why));
   /* it may be a TLP still held, which began before it */
@@ -649,11 +654,12 @@ static void flush_to(int e, cm_cycle_t cycle) {
     cm_exp_t *exp = cm_exp_at(i);
     int only_here = 1, removed = 0;
 
-    /* TLPs received from the port that went down */
+    /* TLPs received whole from the port that went down may still leave, whole and good or
+     * nullified, as long after as their egress holds them, or be discarded */
     if (exp->src == e) {
       exp->may_vanish = 1;
       exp->nullify_ok = 1;
-      if (exp->good_until > cycle + CM_LINK_FLUX) exp->good_until = cycle + CM_LINK_FLUX;
+      exp->src_down = 1;
     }
 
     for (int j = 0; j < exp->nopt; j++)
@@ -666,8 +672,8 @@ static void flush_to(int e, cm_cycle_t cycle) {
         continue;
       }
       cps_tlp_decode(option->dw, option->ndw, &request);
-      /* a request that its own port's link-down already discarded is not completed */
-      if (exp->src != CM_LOCAL && exp->good_ok && cycle <= exp->good_until && cps_tlp_class(&request) == CPS_CLS_NP) {
+      /* a request whose own port went down is never completed by the switch */
+      if (exp->src != CM_LOCAL && exp->good_ok && !exp->src_down && cps_tlp_class(&request) == CPS_CLS_NP) {
         uint32_t out[4], hdr[4] = {0, 0, 0, 0};
         int source = exp->src;
         int n = build_completion(out, &request, CPS_CPL_UR, source, 0, 0);

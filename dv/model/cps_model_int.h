@@ -18,7 +18,8 @@
 #define CM_LOCAL_LATENCY 256  /* local sink consumes a TLP at most this long after eop */
 #define CM_CREDIT_SLACK 16    /* credit return against a TLP's exit */
 #define CM_RST_REQ_LEAD 16    /* link reset request ahead of the link going down */
-#define CM_REPORT_UP 2048     /* a returned port is reported up at most this long after its link */
+#define CM_REPORT_MIN 10      /* a returned port is reported up no sooner than this after its link */
+#define CM_REPORT_UP 2048     /* the testbench's bound on the same */
 #define CM_REPORT_FLUX 4      /* a route lookup this close to the report may see either state */
 #define CM_READ_DEFER 1200    /* status reads are settled this long after the access */
 
@@ -88,7 +89,7 @@ typedef struct {
   int may_vanish;    /* may never leave */
   int good_ok;       /* may leave as good data */
   int nullify_ok;    /* may leave nullified */
-  cm_cycle_t good_until;
+  int src_down;      /* its ingress link went down after it was received */
   int ordered;
   int on_match;      /* CM_ON_* */
   int write_id;

@@ -854,6 +854,97 @@ static void test_report_up(void) {
   clear_status();
 }
 
+/* TLPs from a port whose link goes down, and the earliest up report of a returned port */
+static void test_source_down(void) {
+  uint32_t good[4], nullified[4], dropped[4], cut[4], read[3], out[3], twin[4], early[4], late[4];
+  cm_cycle_t back;
+  int before = cm.errors;
+
+  /* received whole from port 1 before its link went down */
+  clear_status();
+  cps_build_mem(good, 1, 0, 0x93000300u, 1, 0xf, 0, 0x0200, 90, 0, 0);
+  cps_build_mem(nullified, 1, 0, 0x93000340u, 1, 0xf, 0, 0x0200, 91, 0, 0);
+  cps_build_mem(dropped, 1, 0, 0x93000380u, 1, 0xf, 0, 0x0200, 92, 0, 0);
+  cps_build_mem(cut, 1, 0, 0x930003c0u, 2, 0xf, 0xf, 0x0200, 93, 0, 0);
+  good[3] = 0x51;
+  nullified[3] = 0x52;
+  dropped[3] = 0x53;
+  rx(1, good, 4);
+  rx(1, nullified, 4);
+  rx(1, dropped, 4);
+  cm_model_rx(1, cut, 4, 1, now, now);
+  now += 2;
+  cm_model_port_down(1, now);
+  now += 500;
+  CHECK(tx(3, good, 4) == 0, "a write received whole leaves good 500 cycles after its source went down");
+  CHECK(tx_null(3, nullified, 4) == 0, "or ends nullified");
+  CHECK(outstanding() == 0, "or is discarded");
+  CHECK(tx(3, cut, 4) != 0, "a write cut by the link going down never leaves good");
+  deliberate += 1;
+  now += 100;
+  cm_model_port_up(1, now);
+  now += 100;
+
+  /* a TLP sent again after its source returned is matched ahead of the old one */
+  cps_build_mem(twin, 1, 0, 0x93000440u, 1, 0xf, 0, 0x0200, 95, 0, 0);
+  twin[3] = 0x55;
+  rx(1, twin, 4);
+  cm_model_port_down(1, now);
+  now += 100;
+  cm_model_port_up(1, now);
+  now += 100;
+  rx(1, twin, 4);
+  now += 20;
+  CHECK(outstanding() == 1, "the resent write must leave (%d)", outstanding());
+  CHECK(tx(3, twin, 4) == 0, "and does once");
+  CHECK(outstanding() == 0, "after which nothing is owed");
+
+  /* a read from port 1 is never completed by the switch once port 1 went down */
+  cps_build_mem(read, 0, 0, 0x93000400u, 1, 0xf, 0, 0x0200, 94, 0, 0);
+  rx(1, read, 3);
+  cm_model_port_down(1, now);
+  now += 100;
+  cm_model_port_up(1, now);
+  now += 100;
+  cm_model_port_down(3, now);
+  now += 10;
+  cps_build_cpl(out, 0, 0, CPS_CPL_UR, 0x0100, 0, 4, 0x0200, 94, 0, 0, 0);
+  CHECK(tx(1, out, 3) != 0, "no UR for a flushed read whose requester's link went down before");
+  deliberate += 1;
+  now += 100;
+
+  /* nothing is routed to a returned port before it can be reported up */
+  back = now;
+  cm_model_port_up(3, back);
+  cps_build_mem(early, 1, 0, 0x93000480u, 1, 0xf, 0, 0x0000, 96, 0, 0);
+  early[3] = 0x56;
+  rx(0, early, 4);
+  cps_build_mem(read, 0, 0, 0x93000600u, 1, 0xf, 0, 0x0000, 97, 0, 0);
+  rx(0, read, 3);
+  CHECK(cm_model_tx(3, early, 4, 0, back + 5, back + 5) != 0 && strstr(cm.last_error, "reported up"),
+        "a TLP sent 5 cycles after the link came back is caught");
+  deliberate += 1;
+  now = back + 50;
+  CHECK(outstanding() == 1, "the read routed in the first cycles is completed with UR (%d)", outstanding());
+  cps_build_cpl(out, 0, 0, CPS_CPL_UR, 0x0000, 0, 4, 0x0000, 97, 0, 0, 0);
+  CHECK(tx(0, out, 3) == 0, "by function 0");
+  CHECK(tx(3, early, 4) != 0, "a write routed in the first cycles is flushed");
+  deliberate += 1;
+
+  /* past the testbench's bound the port must be up */
+  now = back + CM_REPORT_UP + 10;
+  cps_build_mem(late, 1, 0, 0x93000500u, 1, 0xf, 0, 0x0000, 98, 0, 0);
+  late[3] = 0x57;
+  rx(0, late, 4);
+  now += 20;
+  CHECK(outstanding() == 1, "a write routed past the bound must leave (%d)", outstanding());
+  CHECK(tx(3, late, 4) == 0, "and does");
+  now += 300;
+  cm_reads_settle(1);
+  CHECK(cm.errors - before == 4, "four deliberate errors in the source-down test, %d", cm.errors - before);
+  clear_status();
+}
+
 /* APB window writes that reach back, alternatives, link reset requests */
 static void move_window_by_apb(cm_cycle_t pready, uint32_t value) {
   cm_advance(pready);
@@ -1024,6 +1115,7 @@ int main(void) {
   test_length_rules();
   test_flush_completer();
   test_report_up();
+  test_source_down();
   test_uncertainty();
   test_random(20000);
   test_errors_and_resets();
@@ -1042,6 +1134,7 @@ int main(void) {
   test_length_rules();
   test_flush_completer();
   test_report_up();
+  test_source_down();
   test_random(5000);
   CHECK(cm_model_final_check() == deliberate, "small build: %d model errors, %d deliberate", cm.errors, deliberate);
 

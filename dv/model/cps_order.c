@@ -18,7 +18,6 @@ cm_exp_t *cm_exp_new(int src, uint64_t src_seq, int vc, const cps_tlp_t *tlp, cm
   exp->rx_sop = sop;
   exp->rx_eop = eop;
   exp->good_ok = 1;
-  exp->good_until = CM_INF;
   exp->ordered = src != CM_LOCAL;
   exp->credit_port = -1;
   return exp;
@@ -259,21 +258,26 @@ int cm_exp_match(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_
 
   *found = NULL;
   order_text[0] = 0;
-  for (int i = 0; i < cm.nexp; i++) {
-    cm_exp_t *exp = cm.exp[i];
-    int hit = 0;
-    if (nullified ? !exp->nullify_ok : (!exp->good_ok || eop > exp->good_until)) continue;
-    for (int j = 0; j < exp->nopt && !hit; j++)
-      hit = exp->opt[j].port == port && option_matches(&exp->opt[j], dw, ndw, nullified);
-    if (!hit) continue;
-    if (nullified) {
-      *found = exp;
-      return 0;
-    }
-    if (!first) first = exp;
-    if (!cm_order_violation(exp, port, first == exp ? order_text : why, first == exp ? (int)sizeof(order_text) : why_size)) {
-      *found = exp;
-      return 0;
+  /* A TLP whose source went down may be long gone, so a twin sent since then is matched first */
+  for (int pass = 0; pass < 2; pass++) {
+    for (int i = 0; i < cm.nexp; i++) {
+      cm_exp_t *exp = cm.exp[i];
+      int hit = 0;
+      if (exp->src_down != pass) continue;
+      if (nullified ? !exp->nullify_ok : !exp->good_ok) continue;
+      for (int j = 0; j < exp->nopt && !hit; j++)
+        hit = exp->opt[j].port == port && option_matches(&exp->opt[j], dw, ndw, nullified);
+      if (!hit) continue;
+      if (nullified) {
+        *found = exp;
+        return 0;
+      }
+      if (!first) first = exp;
+      if (!cm_order_violation(exp, port, first == exp ? order_text : why,
+                              first == exp ? (int)sizeof(order_text) : why_size)) {
+        *found = exp;
+        return 0;
+      }
     }
   }
   if (first) {
