@@ -591,8 +591,9 @@ int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t
   }
   why[0] = 0;
   result = cm_exp_match(port, dw, ndw, nullified, sop, eop, &exp, why, sizeof(why));
-  /* it may be a TLP still held, which began before it */
-  while (result == 1 && rx_release_one(sop)) {
+  /* it may be a TLP still held, which began before it, also when only a TLP whose source
+   * went down matched so far */
+  while ((result == 1 || (result == 0 && exp && exp->src_down)) && rx_release_one(sop)) {
     why[0] = 0;
     result = cm_exp_match(port, dw, ndw, nullified, sop, eop, &exp, why, sizeof(why));
   }

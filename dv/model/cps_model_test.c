@@ -894,10 +894,8 @@ static void test_source_down(void) {
   cm_model_port_up(1, now);
   now += 100;
   rx(1, twin, 4);
-  now += 20;
-  CHECK(outstanding() == 1, "the resent write must leave (%d)", outstanding());
-  CHECK(tx(3, twin, 4) == 0, "and does once");
-  CHECK(outstanding() == 0, "after which nothing is owed");
+  CHECK(tx(3, twin, 4) == 0, "the resent write leaves while it is still held");
+  CHECK(outstanding() == 0, "and nothing is owed after it");
 
   /* a read from port 1 is never completed by the switch once port 1 went down */
   cps_build_mem(read, 0, 0, 0x93000400u, 1, 0xf, 0, 0x0200, 94, 0, 0);
