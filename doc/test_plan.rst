@@ -75,13 +75,31 @@ port must keep ``tx_valid`` low from a few cycles after its link goes down
 until 8 cycles after ``link_state`` leaves 0, and new TLPs are sent to it
 only 300 cycles after its return, once it can be reported up.
 
-The reference model cannot see when a returned port is reported up. It lets
-a TLP routed to that port be forwarded or flushed until the port sends its
-first TLP, and for at most 2,048 cycles after its link came back, because the
-specification gives no bound for the report. A TLP cut through from a
-downstream port may end nullified at any egress once that port's link reset
-is requested, so the model waits for the link to go down before it calls
-such a TLP an error.
+A TLP that a downstream port received whole before its link went down may
+leave whole and good, end nullified or be discarded, however long after the
+link went down it reaches its egress. A TLP cut short by the link going down
+may only end nullified or be discarded. The model never expects the switch to
+complete a non-posted request from the port that went down. A TLP cut through
+from a downstream port may end nullified at any egress once that port's link
+reset is requested, so the model waits for the link to go down before it
+calls such a TLP an error.
+
+The reference model cannot see when a returned port is reported up. It only
+knows that the report comes no sooner than 10 cycles after the link leaves the
+down state and no later than the first TLP the port sends. So we check that:
+
+- a TLP whose first beat arrives less than 6 cycles after the link came back
+  is flushed, as a route lookup within 4 cycles of the report may see either
+  state;
+- no TLP begins on the port less than 10 cycles after its link came back;
+- a TLP routed to the port later may be forwarded or flushed until the port
+  sends its first TLP, or until 2,048 cycles after its link came back.
+
+The specification gives no bound on the report, because the switch first
+drains whatever it holds for the port. The 2,048 cycles are the testbench's
+own bound, several times the 300 cycles after which the link-down tests send
+to a returned port. A test that keeps TLPs for a returned port in the switch
+for longer must wait for the port's first TLP before it counts on delivery.
 
 =================== ========================================================
 test                stimulus
@@ -179,6 +197,11 @@ becomes a top-level test when its part lands.
 - APB and configuration writes meeting on the shadow table.
 - Parity injection at each hop, header and payload, first and later beat; a
   header error after cut-through has begun; containment and release.
+- A header corrupted in the egress buffer's register file. The TLP must be
+  dropped or nullified and give back exactly the credits it consumed, so the
+  partner's limits are neither leaked nor overrun. The test needs the
+  register file's instance and word layout, which the microarchitecture notes do not
+  give yet.
 - Every AER error with its header log; error messages; INTx collapse;
   PME_Turn_Off and PME_TO_Ack.
 - Power target, an L1 request just before a protected slot on the egress and
