@@ -200,8 +200,8 @@ becomes a top-level test when its part lands.
 - A header corrupted in the egress buffer's register file. The TLP must be
   dropped or nullified and give back exactly the credits it consumed, so the
   partner's limits are neither leaked nor overrun. The test needs the
-  register file's instance and word layout, which the microarchitecture notes do not
-  give yet.
+  register file's instance and word layout, which the microarchitecture
+  notes do not give yet.
 - Every AER error with its header log; error messages; INTx collapse;
   PME_Turn_Off and PME_TO_Ack.
 - Power target, an L1 request just before a protected slot on the egress and
