@@ -584,6 +584,7 @@ int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t
   cm_rx_release(cm.now - CM_APB_FLUX);
   null_held_expire(0);
   if (cm.link_up[port] && cm.first_tx[port] == CM_INF && sop >= cm.link_change[port]) cm.first_tx[port] = sop;
+  /* sent before the earliest up report */
   if (cm.link_up[port] && sop >= cm.link_change[port] && sop < cm.link_change[port] + CM_REPORT_MIN) {
     cm_error("cycle %lld: a TLP began at port %d %lld cycles after its link came back, before it can be reported up",
              sop, port, sop - cm.link_change[port]);
@@ -655,8 +656,8 @@ static void flush_to(int e, cm_cycle_t cycle) {
     cm_exp_t *exp = cm_exp_at(i);
     int only_here = 1, removed = 0;
 
-    /* TLPs received whole from the port that went down may still leave, whole and good or
-     * nullified, as long after as their egress holds them, or be discarded */
+    /* A TLP from the port that went down may still leave as long after as its egress holds
+     * it, good only if it was received whole, or be discarded */
     if (exp->src == e) {
       exp->may_vanish = 1;
       exp->nullify_ok = 1;
