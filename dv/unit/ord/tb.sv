@@ -99,6 +99,19 @@ module tb;
   int bcast_copies = 0;
   int ido_passes = 0;
   int ro_passes = 0;
+  int held_checks = 0;
+
+  // POSTED HEADS HELD ELIGIBLE
+  // A posted head that ordering, credits and dispatches have left alone for a
+  // few cycles must be shown eligible. The window covers the two cycles of
+  // registered credits and the cycle of lag behind a broadcast copy. Only
+  // downstream egresses are checked, because the unit holds a posted TLP to
+  // the upstream port or the local sink until the broadcasts ahead of it have
+  // retired, which the reference does not model.
+  localparam int HELD_CYCLES = 5;
+  int held_uid[NUM_VC][NUM_EGRESS];
+  int held_for[NUM_VC][NUM_EGRESS];
+  bit held_touched[NUM_VC][NUM_EGRESS];  // P or broadcast dispatch to the egress last cycle
 
   function automatic void fail(string msg);
     errors++;
@@ -261,6 +274,38 @@ module tb;
         end
       end
 
+      // CHECK HELD POSTED HEADS against the ordering reference
+      for (int v = 0; v < NUM_VC; v++) begin
+        for (int e = 0; e < NUM_EGRESS; e++) begin
+          bit allowed;
+          int uid;
+          allowed = bcast_mask()[e] && vq[v][e][CLS_P].size() > 0 && !held_touched[v][e];
+          uid = allowed ? entry_uid[v][vq[v][e][CLS_P][0]] : 0;
+          if (allowed) begin
+            cps_desc_t d;
+            d = tlp_desc[uid];
+            allowed = !tlp_killed[uid] && shown_hdr[0][e][v][CLS_P]
+                && int'(d.data_credits) <= shown_data[0][e][v][CLS_P];
+            foreach (ref_list[e][v][k]) begin
+              if (ref_list[e][v][k] == uid) break;
+              if (tlp_desc[ref_list[e][v][k]].bcast) allowed = 1'b0;
+            end
+          end
+          if (!allowed) held_for[v][e] = 0;
+          else if (uid == held_uid[v][e]) held_for[v][e]++;
+          else held_for[v][e] = 1;
+          held_uid[v][e] = uid;
+          held_touched[v][e] = 1'b0;
+          if (held_for[v][e] >= HELD_CYCLES) begin
+            held_checks++;
+            if (!cand.elig[e][v][CLS_P]) begin
+              fail($sformatf("posted TLP %0d at egress %0d vc %0d not eligible after %0d cycles", uid, e, v,
+                             held_for[v][e]));
+            end
+          end
+        end
+      end
+
       // SCHEDULERS: one grant per egress from last cycle's eligibility
       for (int e = 0; e < NUM_EGRESS; e++) begin
         int first;
@@ -396,6 +441,7 @@ module tb;
             ref_leave(uid, e, v);
             free_list[v].push_back(ent);
           end
+          if (c == int'(CLS_P)) held_touched[v][e] = 1'b1;
           consume(e, v, c, new_dcrd[e], tlp_killed[uid]);
           sent++;
           popped_vc[v] = 1'b1;
@@ -419,6 +465,7 @@ module tb;
                 ref_leave(entry_uid[v][ent], e, v);
                 free_list[v].push_back(ent);
                 killed_pops++;
+                if (c == int'(CLS_P)) held_touched[v][e] = 1'b1;
                 popped_vc[v] = 1'b1;
                 voq.deq_valid[v]  <= 1'b1;
                 voq.deq_egress[v] <= PORT_W'(e);
@@ -694,9 +741,9 @@ module tb;
     kill_pct = 0;
     wrap_case(1, 5 * HEAD_ENTRIES_VC0);
 
-    $display("sent %0d, killed pops %0d, broadcast copies %0d, IDO passes %0d, RO passes %0d", sent, killed_pops,
-             bcast_copies, ido_passes, ro_passes);
-    if (bcast_copies == 0 || killed_pops == 0 || ido_passes == 0 || ro_passes == 0) begin
+    $display("sent %0d, killed pops %0d, broadcast copies %0d, IDO passes %0d, RO passes %0d, held heads %0d", sent,
+             killed_pops, bcast_copies, ido_passes, ro_passes, held_checks);
+    if (bcast_copies == 0 || killed_pops == 0 || ido_passes == 0 || ro_passes == 0 || held_checks == 0) begin
       fail("a case was never exercised");
     end
     if (errors == 0) $display("1 passed, 0 failed");
