@@ -14,4 +14,12 @@ rtl/tas/cps_tas_regs.sv
 rtl/tas/cps_tas_sched.sv
 rtl/tas/cps_tas_sched_checker.sv
 rtl/tas/cps_tas_sched_bind.sv
+rtl/if/cps_cand_if.sv
+rtl/if/cps_credit_if.sv
+rtl/if/cps_route_if.sv
+rtl/if/cps_grant_if.sv
+rtl/tas/cps_tas.sv
+rtl/tas/cps_tas_checker.sv
+rtl/tas/cps_tas_bind.sv
+dv/unit/tas/wrr_harness.sv
 dv/unit/tas/tb.sv

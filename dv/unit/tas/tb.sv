@@ -1109,6 +1109,16 @@ module tb;
     end
   end
 
+  // ARBITER WEIGHTS
+  logic wrr_done;
+  int   wrr_errors;
+
+  wrr_harness u_wrr (
+      .clk   (clk),
+      .done  (wrr_done),
+      .errors(wrr_errors)
+  );
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("scenarios=%d", scenarios)) scenarios = 60;
@@ -1141,7 +1151,8 @@ module tb;
 
     $display("tb: %0d cycles, %0d reads, %0d swaps, %0d look-ahead checks, %0d gates (%0d open) checked", cycle,
              reads_checked, swaps_seen, lookahead_checks, gates_checked, gates_open);
-    if (errors != 0 || swaps_seen < 10 || gates_open == 0 || lookahead_checks == 0) begin
+    wait (wrr_done);
+    if (errors != 0 || wrr_errors != 0 || swaps_seen < 10 || gates_open == 0 || lookahead_checks == 0) begin
       $error("tb: FAILED with %0d errors", errors);
     end else begin
       $display("tb: PASSED");
