@@ -487,6 +487,20 @@ module rx_harness
     rx_nullify = 1'b0;
   endtask
 
+  // IDLE BEATS
+  // Framing flags and data are only meaningful with rx_valid, so every cycle
+  // without a beat carries random ones. The driver overwrites all of them when
+  // it offers a beat, whichever of the two runs first at the edge.
+  always @(negedge clk) begin
+    if (!rx_valid) begin
+      rx_sop     = chance(50);
+      rx_eop     = chance(50);
+      rx_nullify = chance(25);
+      rx_dwen    = BEAT_DW'($urandom);
+      for (int lane = 0; lane < BEAT_DW; lane++) rx_data[32*lane+:32] = $urandom;
+    end
+  end
+
   // Sends one TLP. A compliant partner waits for credits; otherwise the
   // overflow is predicted from the counters as they stand.
   task automatic send(tlp_c tlp, bit compliant, int gap_percent = 10, int max_beats = 1 << 30);
