@@ -1278,6 +1278,20 @@ module cps_buf_tb;
   int random_tlps;
   int segment;
 
+  // REGISTER FILE DEEPER THAN ONE MACRO
+  // The store's own register file fits one macro row, so the row select is
+  // exercised here.
+  logic ram_done;
+  int   ram_errors;
+  int   ram_checked;
+
+  ram_deep_harness u_ram_deep (
+      .clk    (clk),
+      .done   (ram_done),
+      .errors (ram_errors),
+      .checked(ram_checked)
+  );
+
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("tlps=%d", random_tlps)) random_tlps = 3000;
@@ -1369,8 +1383,10 @@ module cps_buf_tb;
              tlp_count, stat_tlps_out, stat_beats, stat_aborted, stat_cut, stat_stored);
     $display("cps_buf_tb: %0d dropped, %0d killed, %0d broadcast copies, %0d cycles", stat_dropped, stat_killed,
              stat_bcast_copies, cycle);
-    if (errors != 0) begin
-      $fatal(1, "cps_buf_tb: FAILED with %0d errors", errors);
+    wait (ram_done);
+    $display("cps_buf_tb: %0d reads of the deep register file checked", ram_checked);
+    if (errors != 0 || ram_errors != 0 || ram_checked == 0) begin
+      $fatal(1, "cps_buf_tb: FAILED with %0d errors, %0d in the deep register file", errors, ram_errors);
     end
     $display("cps_buf_tb: PASSED");
     $finish;
