@@ -26,4 +26,5 @@ rtl/tas/cps_tas_bind.sv
 rtl/tas/cps_tas_common_checker.sv
 rtl/tas/cps_tas_common_bind.sv
 dv/unit/tas/tb_egress.sv
+dv/unit/tas/wrr_harness.sv
 dv/unit/tas/tb.sv
