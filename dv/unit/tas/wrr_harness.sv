@@ -68,7 +68,7 @@ module wrr_harness
     end
   end
 
-  assign crd.hdr_ok = '1;
+  assign crd.hdr_avail = '1;
   assign crd.data_avail = '1;
   assign gnt.may_grant = 1'b1;
   assign gnt.gnt_acc = gnt.gnt_valid;
