@@ -26,12 +26,17 @@ def copy_tree(target):
 
 
 def apply(target, row):
-    # The old text must still stand on the drawn line; the product is never touched
+    # The old text is looked for on the drawn line, then on the nearest line
+    # that holds it, because edits above it move it. The product is never touched.
     path = target / row["file"]
-    lines = path.read_text().split("\n")
-    index = int(row["line"]) - 1
-    if index >= len(lines) or lines[index].strip() != row["old"]:
+    if not path.exists():
         return False
+    lines = path.read_text().split("\n")
+    drawn = int(row["line"]) - 1
+    places = [number for number, text in enumerate(lines) if text.strip() == row["old"]]
+    if not places:
+        return False
+    index = min(places, key=lambda number: abs(number - drawn))
     indent = lines[index][: len(lines[index]) - len(lines[index].lstrip())]
     lines[index] = indent + row["new"] if row["new"] else ""
     path.write_text("\n".join(lines))
