@@ -88,7 +88,7 @@ vlt-test: $(addprefix $(VLT_RESULTS)/vlt.,$(addsuffix .result,$(TESTS)))
 $(VLT_BIN): $(VLT_INPUTS)
 	@mkdir -p $(VLT_DIR)
 	@echo "VERILATOR $(BUILD) build, log $(VLT_DIR)/build.log"
-	@verilator $(VLT_FLAGS) --top-module tb_top -Mdir $(VLT_DIR)/obj -o tb_top rtl/lint/waivers.vlt $(SIM_SOURCES) \
+	@verilator $(VLT_FLAGS) --top-module tb_top -Mdir $(VLT_DIR)/obj -o tb_top rtl/lint/waivers.vlt dv/tb/waivers.vlt $(SIM_SOURCES) \
 	  > $(VLT_DIR)/build.log 2>&1 || { tail -n 40 $(VLT_DIR)/build.log; exit 1; }
 
 $(VLT_RESULTS)/vlt.%.result: $(VLT_BIN)

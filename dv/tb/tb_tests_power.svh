@@ -41,6 +41,22 @@
     return {NUM_PORTS{1'b1}};
   endfunction
 
+  // A reference to an element of a package array does not build in every
+  // simulator, so the counters are read here by port
+  task automatic wait_port_tlps(input bit transmit, input int port, input longint target, input int timeout,
+                                input string what);
+    longint start;
+    start = cycle;
+    while ((transmit ? tx_tlps[port] : rx_tlps[port]) < target) begin
+      @(negedge clk);
+      if (cycle - start > longint'(timeout)) begin
+        tb_error($sformatf("%s: %0d of %0d after %0d cycles", what, transmit ? tx_tlps[port] : rx_tlps[port], target,
+                           timeout));
+        return;
+      end
+    end
+  endtask
+
   // Reads a register that the model does not predict
   task automatic apb_peek(input int address, output int value);
     apb_request_t request;
@@ -297,7 +313,7 @@
     if (second) begin
       if (outward) wait_good(port, exchange_base[port], 4000, "write to an idle port");
       else begin
-        wait_count(rx_tlps[port], exchange_base[port], 4000, $sformatf("write from idle port %0d", port));
+        wait_port_tlps(1'b0, port, exchange_base[port], 4000, $sformatf("write from idle port %0d", port));
         wait_freed(port, "power");
       end
       repeat (2) @(negedge clk);
@@ -680,7 +696,7 @@
     // Traffic between two downstream ports wakes them but not port 0
     note_phase("downstream peer traffic");
     send(1, make_mem(1'b1, mem_base(2) + 'h100, 16, 0, 0, endpoint_id(1), 1));
-    wait_count(tx_tlps[2], tx_tlps[2] + 1, 4000, "peer write");
+    wait_port_tlps(1'b1, 2, tx_tlps[2] + 1, 4000, "peer write");
     if (pm_in_l1[0] || pm_l1_req[0]) tb_error("l1_upstream: port 0 still in L1 while ports 1 and 2 are awake");
     wait_all_l1(NUM_PORTS'(6), idle_time, 0, "peers idle", worst);
     wait_all_l1(NUM_PORTS'(1), idle_time, 0, "port 0 after peer traffic", worst);
@@ -690,7 +706,7 @@
     link_hold_down[last] = 1'b1;
     wait_link(last, LINK_DOWN);
     send(1, make_mem(1'b1, mem_base(2) + 'h200, 16, 0, 0, endpoint_id(1), 2));
-    wait_count(tx_tlps[2], tx_tlps[2] + 1, 4000, "peer write");
+    wait_port_tlps(1'b1, 2, tx_tlps[2] + 1, 4000, "peer write");
     wait_all_l1(NUM_PORTS'(6), idle_time, 0, "peers idle", worst);
     wait_all_l1(NUM_PORTS'(1), idle_time, 0, "port 0 with a downstream link down", worst);
     link_hold_down[last] = 1'b0;
