@@ -57,7 +57,7 @@ First review
      - high
      - One read stream per VC per ingress. Simultaneous protected slots must
        not name the same ingress and TC.
-     - not built yet: scheduler
+     - ``sched_cross``
    * - DR6
      - A cut-through TLP is freed and its credits returned before its eop
        arrives with nullify. The partner replays it on the same credits and a
@@ -80,26 +80,59 @@ First review
      - high
      - The allowance counts from the egress backlog's end and the pipeline.
        Near a protected slot only fully stored TLPs start.
-     - not built yet: scheduler
+     - ``sched_slow_ingress``
    * - DR9
      - The idle timer expires just outside the exit latency of a slot, and a
        slot on another egress naming the port as ingress is not considered.
      - high
      - L1 is refused or left when such a slot starts within entry plus exit
        time.
-     - unit test ``pm``; top-level test planned
+     - ``l1_slot``; power management unit test
    * - DR10
      - A commit whose start is a few nanoseconds after the write opens a
        protected slot behind a long VC0 write already started.
      - medium
      - Commits with less than a minimum lead are rejected with a status bit.
-     - not built yet: scheduler
+     - ``sched_lead``, ``sched_commit``
    * - DR11
      - The latency table wrote beat 0 before its descriptor, parity and header
        rewrite existed, with no write mask to add them later.
      - low
      - Head store written once everything is final. First beat out by T+12.
      - ``latency``
+   * - DR12
+     - Two stored 512-byte VC0 writes become eligible 26 cycles before a
+       protected slot with the egress buffer empty. The first is granted
+       against a backlog of zero and, while it is still being accepted, so
+       is the second, which then ends inside the slot.
+     - high
+     - The guard band's backlog counts the egress buffer and every TLP
+       matched or granted and not yet declined, added at the grant.
+     - ``sched_backlog``; schedule unit test (egress case)
+   * - DR13
+     - Reads wait in a stalled egress buffer when the link goes down. They
+       are emptied with the buffer and never completed.
+     - high
+     - Every non-posted request that the egress discards while its port is
+       down becomes a UR record in entries of its own in the local sink.
+     - ``flush_stall``, ``flush_cfg_wait``
+   * - DR14
+     - A 512-byte write accepted behind another TLP leaves after its egress
+       went down and came back, uncounted against the partner's new limits.
+     - high
+     - A port is reported up only once nothing is queued or unfinished for
+       it. The egress sinks while the port is not reported up, and no credit
+       give-back crosses a link-up.
+     - ``flush_accepted``, ``flush_return``
+   * - DR15
+     - A buffered write's Length flips in the egress buffer RAM. The last-hop
+       check drops it and gives back credits computed from the corrupt
+       header.
+     - medium
+     - Give-back comes from a record of what the accept consumed, kept in
+       flops beside the buffer.
+     - egress checker compares every give-back with its record in every
+       test; no test corrupts the buffer RAM yet
 
 Second review
 -------------
@@ -136,23 +169,107 @@ Second review
      - high
      - ``link_rst_req`` per port, raised by a core reset, an upstream hot
        reset and Secondary Bus Reset, and held until the link reports down.
-     - ``resets`` (fails for other reasons, see the known issues)
+     - ``resets``, ``reset_each``
    * - R4
      - The guard band ignores a busy ingress read stream, so a TLP reaches the
        egress late and overruns a protected slot.
      - high
      - The ingress stream's busy time is part of the guard band's start time.
-     - not built yet: scheduler
+     - ``sched_cross``, ``sched_slow_ingress``
    * - R5
      - Two TCs share one VC1 queue, so a TLP of one TC waits behind another TC
        while its own slot passes.
      - high
      - VC1 queues kept per TC.
-     - not built yet: scheduler
+     - not built: VC1 queues are shared by every TC mapped to VC1
    * - R6
      - Staging a new schedule while a commit is pending swaps in a table that
        is partly old and partly new.
      - medium
      - Shadow writes are refused while a commit is pending, and a cancel write
        withdraws the commit.
-     - not built yet: scheduler
+     - ``sched_commit``
+
+Review of the matching and flush as built
+-----------------------------------------
+
+The crossbar as built takes a grant at a stream only from an egress that
+will be free within ``STREAM_WAIT`` beats of the stream, where the plan let a
+stream take any egress with buffer room, because the plan's rule measured
+lower throughput. This change and the link-down flush were reviewed by one
+reviewer who had no part in them, from the requirements and the changed
+notes only. Rows marked open are in the known issues.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - M1
+     - The egress's wait for a stream is counted in beats, not link time. A
+       stream cutting through from a slow ingress finishes later than the
+       egress buffer lasts, so the link idles about 12 cycles that the guard
+       band's backlog counted as busy, and a VC0 TLP behind it can run into
+       a protected slot.
+     - high
+     - Open. Compare in cycles, with the stream's unreceived beats scaled by
+       its ingress rate, or add the worst wait to the guard band.
+     - not covered; ``sched_slow_ingress`` passes with its pacing
+   * - M2
+     - A source slice reset by ``link_rst_req`` alone leaves a cut-through
+       TLP of that source unended at its egress.
+     - high
+     - The crossbar takes every source's slice reset and ends a started TLP
+       of that source with an abort beat, and an accepted one not yet
+       started as a lone abort beat, so no fix was needed in the design. The
+       reviewer did not have that contract.
+     - ``reset_each``, ``resets``; not swept over every beat
+   * - M3
+     - A port is never reported up while TLPs to it keep arriving, because
+       each keeps the queues non-empty.
+     - high
+     - No fault. A TLP routed to a port that is not reported up is discarded
+       or completed at the route stage and never queued.
+     - ``flush_return``
+   * - M4
+     - The credit gate does not subtract the grant in flight, so two grants
+       on consecutive cycles share the last header credit.
+     - medium
+     - No fault in the design. The arbiter subtracts the grant in flight
+       from the header count and the data credits. The notes now say so.
+     - ``credit_race``, ``header_flood``
+   * - M5
+     - A downed egress waits at its input to hand a flushed read to full UR
+       record entries, which drain only through the local source, whose one
+       unstarted TLP is queued at that egress behind the read.
+     - medium
+     - Open. Reserve a record when a down egress grants a non-posted
+       request, or give flushed UR completions a source of their own.
+     - not covered
+   * - M6
+     - Raw and reported link state are not told apart, so a short link flap
+       leaves buffered TLPs neither sent nor sunk, or a queued write waits
+       for credits a new partner never gives.
+     - medium
+     - No fault in the design. The egress sinks on the reported state and
+       restarts CREDITS_CONSUMED at report-up.
+     - ``flush_return``, ``flush_accepted``, ``tx_stall``
+   * - M7
+     - A stream that is idle whenever its only egress grants declines each
+       grant while that egress is more than ``STREAM_WAIT`` beats from free,
+       and others take the window, so it can starve.
+     - medium
+     - Open. Make ``STREAM_WAIT`` at least ``GNT_TAIL`` or hold the round
+       robin on a decline.
+     - ``wrr`` covers saturating streams only
+   * - M8
+     - A stream whose next egress is idle may only accept once its own queue
+       is empty, so one ingress spreading TLPs over idle egresses pays the
+       accept-to-mux latency per TLP.
+     - medium
+     - Open. Let the stream accept ahead when the egress is idle.
+     - not measured; ``throughput`` loads every ingress
