@@ -280,7 +280,8 @@ ord     ordering against a reference of the ordering table, with broadcasts
 xbar    grant and accept, back-pressure, parity actions, source reset, and
         the matching's throughput with the real arbiter and egress unit
 tas     slot-table commit timing, look-ahead and guard band against a
-        reference schedule (blocks not yet connected at the top)
+        reference schedule, one egress with its arbiter against a modelled
+        crossbar and link, and weighted round-robin grant shares
 pm      idle timing, refusal near a slot on the egress, on a named ingress
         and at a near horizon, the upstream rule, D3hot, port and core
         resets in L1, the registers, and the receive clock enable, checked
@@ -337,11 +338,9 @@ dispatch pipeline (see the ordering model notes). They run outside CI.
 Planned
 -------
 
-These cases belong to parts that are not built or not connected yet. Each
-becomes a top-level test when its part lands.
+These cases are not yet tests. Each becomes a top-level test when the part
+it needs lands.
 
-- A VC1 TLP of another egress holding a slot's ingress stream, and a
-  cut-through TLP behind a busy ingress stream (review R4).
 - Two TCs on VC1 from one ingress to one egress, each with its own slot
   (review R5).
 - A cancel in the cycle of the swap (review R6).
@@ -354,9 +353,13 @@ becomes a top-level test when its part lands.
   notes do not give yet.
 - Every AER error with its header log; error messages; INTx collapse;
   PME_Turn_Off and PME_TO_Ack.
-- Power target, an L1 request just before a protected slot on the egress and
-  on a named ingress (review DR9), upstream L1 after every downstream port,
-  D3hot with traffic, resets while in L1. These program L1_ENABLE, IDLE_TIME
-  and L1_WINDOW through APB and observe ``l1_req``, ``link_state`` and each
-  slice's ``rx_clock_en`` in ``cps_top``.
 - L1 refused because the look-ahead's horizon lies within the L1 window.
+- A slow ingress cutting through to an egress whose buffer holds exactly
+  the stream's remaining beats, with a protected slot just after the guard
+  decision (review M1).
+- Two downstream ports going down with reads in their egress buffers while
+  a UR completion to one of them is pending (review M5).
+- A stream that is idle whenever its only egress grants, against two
+  streams that alternate between that egress and others (review M7).
+- One ingress spreading reads and writes over three idle egresses, its rate
+  measured against its link (review M8).
