@@ -43,6 +43,10 @@ int cm_error_count(void);
 int cm_final_check(void);
 int cm_unmodelled_reads(void);
 
+/* PROBES of design signals by name, for the power test */
+int tb_probe_find(const char *name);
+long long tb_probe_read(int id);
+
 /* TLP BUILDERS FOR THE TESTBENCH
  * Each writes the header into dw[0..3] and returns its dword count. TD and EP
  * are clear; set bits 15 and 14 of dw[0] for them. */

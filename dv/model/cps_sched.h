@@ -3,6 +3,10 @@
 
 #include <stdint.h>
 
+#ifdef __cplusplus
+extern "C" {
+#endif
+
 typedef long long cm_sched_cycle_t;
 
 /* STATISTICS, for cm_sched_stat */
@@ -40,5 +44,9 @@ void cm_sched_departure(int egress, int src, int vc, int tc, int ndw, int nullif
                         cm_sched_cycle_t eop, cm_sched_cycle_t rx_sop, cm_sched_cycle_t rx_eop);
 long long cm_sched_stat(int which);
 int cm_sched_irq(cm_sched_cycle_t cycle);
+
+#ifdef __cplusplus
+}
+#endif
 
 #endif
