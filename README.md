@@ -3,18 +3,19 @@
 Caracas-PSW is a PCI Express 4.0 switch core for automotive zonal computers.
 It has one x8 upstream port and seven downstream ports (x4 and three in the
 small build), a 256-bit cut-through fabric (128 bits small), two virtual
-channels, and even parity on every 32-bit lane that travels with each TLP from
-ingress to egress. The core sits between the transaction-layer interfaces of
-its ports and the data link layers.
+channels with time-slot schedules on VC1, and even parity on every 32-bit lane
+that travels with each TLP from ingress to egress. The core sits between the
+transaction-layer interfaces of its ports and the data link layers.
 
 ```
- port p DLL --> cps_rx[p] --> cps_buf[p] --+                          +--> cps_tx[e] --> port e DLL
-               decode, route,  head store   |  cps_ord[p]: order,      |   last-hop parity,
-               parity, credits data store   +-> credits    cps_tas[e]: +-> EP patch, credits
-                               VOQs         |              grant       |
-                                            +------> cps_xbar ---------+
+ port p DLL --> cps_rx[p] --> cps_buf[p] --+                              +--> cps_tx[e] --> port e DLL
+               decode, route,  head store   |  cps_ord[p]: order, credits  |   egress buffer,
+               parity, credits data store   +-> cps_tas[e]: slot table,    +-> last-hop parity,
+                               VOQs         |   guard band, WRR, grant     |   EP patch, credits
+                                            +------> cps_xbar -------------+
                cps_cfg: bridges, AER, vendor capability, APB <--> local port on the crossbar
-               cps_rst: core, hot and port resets, link reset requests
+               cps_pm: idle timers, L1 request, slot refusal, D3hot, receive clock gates
+               cps_rst: core, hot and port resets, link reset requests, port up report
 ```
 
 ## Features
@@ -27,35 +28,52 @@ its ports and the data link layers.
   nullified TLP never takes the space of the next one.
 - Producer-consumer ordering with posted stamps and sticky reached bits, RO
   and IDO, broadcasts ordered on every downstream port.
-- Grant and accept matching with credits reserved at the grant, one read
-  stream per VC per ingress, VC1 strict priority over weighted round robin.
+- Grant and accept matching with credits reserved at the grant and header
+  credits counted, one read stream per VC per ingress, and an egress buffer
+  per port that the crossbar fills at fabric rate.
+- Time-aware scheduling per egress: double-buffered slot tables committed at
+  a gPTP start time, protected slots for named VC1 ingress ports and TCs, a
+  guard band from the egress backlog, weighted round robin for VC0.
+- Link-down flush: queued and buffered non-posted requests of a downed port
+  are completed with UR, and the port is reported up only once nothing is
+  held for it.
+- Link power management: idle timers, L1 refused near protected slots, the
+  upstream port in L1 only after every downstream port, D3hot, clock gates on
+  the receive units.
 - Lane and descriptor parity checked at the crossbar input and output and at
   the egress, with EP patching and nullify.
 - APB4 access to every function's configuration space, AER subset with
-  header log, vendor capability with the TC-to-VC map.
+  header log, vendor capabilities with the TC-to-VC map, the schedule and the
+  power registers. The register header for software is `sw/cps_regs.h`.
 
-The folder `doc/` holds the Caracas-PSW interface specification, the
-microarchitecture notes with the unit contracts, the design review, the
-ordering model notes and the test plan.
+The folder `doc/` holds the Caracas-PSW interface specification (with the
+register and schedule sections), the microarchitecture notes with the unit
+contracts, the design review, the ordering model notes and the test plan.
 
 ## Use
 
 | command | what it does |
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on both builds (waivers in `rtl/lint/waivers.vlt`) |
-| `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net |
+| `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net, no read past an array's end, no unknown reaching two-state logic |
 | `make test BUILD=small` | unit and top-level tests of the small build, seed 1 |
 | `make test BUILD=large SEED=11` | the same for the large build, seed 11 |
+| `make vlt-test BUILD=small TESTS="smoke random"` | top-level tests under Verilator from random register values |
+| `make mutants` | the mutant table `dv/mutants/mutants.tsv`, each row on its own copy of the tree |
+| `make synth BUILD=small` | synthesis at the slow ASAP7 corner with the SRAM and register-file macros (outside CI) |
+| `make synth-check BUILD=small` | port delays and an independent timing of the netlist with OpenSTA (outside CI) |
+| `make pnr BUILD=small` | the stock OpenROAD flow from the synthesized netlist, settings in `syn/config.mk` (outside CI) |
 | `make model` | Murphi models of the ordering protocol (outside CI, needs rumur) |
 
 The test command of CI is `.ci/run`, which installs its Python packages and
-runs `make lint`, `make elab`, `make test BUILD=small` and
-`make test BUILD=large SEED=11`. The file lists are `rtl/cps_large.f` and
-`rtl/cps_small.f`. The team's tool commands are kept in `tools/` (see
-the Tools notes there).
+runs `make lint`, `make elab`, both builds' `make test`, `make vlt-test` with
+`smoke` and `random` in both builds, and `make mutants`. The file lists are
+`rtl/cps_large.f` and `rtl/cps_small.f`. The team's tool commands and their
+versions are kept in `tools/` (see the Tools notes there).
 
-Layout and timing (`make synth`, `make pnr`) are not set up yet, so neither
-build has been through synthesis or the router.
+The large build, at about 1.2 million cells, is meant to go through the
+router unit by unit from the same `syn/config.mk` and SDC. That flow is not
+set up yet, so only the small build has been taken through `make pnr`.
 
 ## Measured results
 
@@ -64,51 +82,78 @@ from `make test BUILD=small` (seed 1).
 
 | figure | target | large | small | measured by |
 | --- | --- | --- | --- | --- |
-| latency, first header beat in to first beat out | at most 14 cycles | 11 cycles | 11 cycles | `make test` (test `latency`) |
-| throughput, lowest egress, destinations drawn per TLP | at least 90 % | 86.8 % (missed) | 78.7 % (missed) | `make test` (test `throughput`) |
-| throughput, lowest egress, destinations in a permutation | for information | 95.8 % | 98.4 % | `make test` (test `throughput`) |
-| schedule jitter | at most 8 cycles | not measured | not measured | |
-| power | idle slices reach L1 in time | not measured | not measured | |
+| latency, first header beat in to first beat out | at most 14 cycles | 12 cycles | 12 cycles | `make test` (test `latency`) |
+| throughput, lowest egress, destinations drawn per TLP | at least 90 % | 90.1 % | 87.5 % (missed) | `make test` (test `throughput`) |
+| throughput, lowest egress, destinations in a permutation | for information | 99.0 % | 99.0 % | `make test` (test `throughput`) |
+| VC1 jitter in protected slots while VC0 saturates every port | at most 8 cycles over 20,000 TLPs | 1 cycle over 20,008 TLPs | 1 cycle over 10,004 TLPs | `make test` (test `schedule`) |
+| idle ports reach L1 after the idle time, one port pair loaded | within 32 cycles | 7 cycles | 7 cycles | `make test` (test `power`) |
+| data-register enable cycles of idle slices in L1 | none | 0 | 0 | `make test` (test `power`) |
+
+The small build runs 10,000 VC1 TLPs in `schedule` to keep its run short.
+The throughput figure of the small build varies between about 86 % and 91 %
+from seed to seed and between builds of the tree.
+
+Synthesis at the slow corner (1875 ps) misses the clock in both builds. The
+figures below were measured by `make synth` and `make synth-check` on the
+tree before the egress buffer and the scheduler were connected, so they are
+older than the RTL.
+
+| figure | large | small |
+| --- | --- | --- |
+| worst setup slack, synthesis layout estimate | -399 ps | -235 ps |
+| worst setup slack, OpenSTA on the same netlist | -394 ps | -236 ps |
+| cells | 1,165,225 | 490,985 |
+| area | 248,175 um² | 91,484 um² |
+| macros | 16 fakeram7_256x256, 8 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 40 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 12 fakeregfile_64x64 |
+
+`make pnr BUILD=small` on that netlist reached GDS with every net routed and
+no router DRC or antenna violation, at -280.5 ps of setup slack and -193.6 ps
+of hold slack at the slow corner. Equivalence of the routed netlist and the
+netlist test have not been run.
 
 ## Known issues
 
 Failing tests are listed in `dv/tests/cases/known_issues.list` and do not
 fail `make test`. The list below also holds what is not built or not run.
 
-- Resets (test `resets` fails in both builds). TLPs queued to a downstream
-  port whose link comes back before its queues have drained are sent instead
-  of flushed. A flushed non-posted request can wait for completion space in
-  the local source behind the same egress, which deadlocks the switch after
-  some link-down sequences.
-- Throughput (test `throughput` fails in both builds). With destinations
-  drawn for each TLP the lowest egress reaches 86.8 % (large) and 78.7 %
-  (small) of its link's TLP capacity, against the 90 % target. With
-  destinations in a permutation every egress exceeds 95 %. The grant and
-  accept matching loses cycles when several egresses want one ingress stream.
-- Header credits are reported to the egress arbiter as one bit, so
-  header-only TLPs of one class go to one egress at most every other cycle.
-- The time-aware schedule (slot tables, commit, look-ahead, guard band) is
-  built and passes its unit test, but is not connected in `cps_top`. VC1 has
-  strict priority over VC0, the weights of the round robin are equal, and the
-  schedule target is not measured. VC1 queues are not yet split by TC.
-- Power management is built and passes its unit test, but no top-level test
-  enables L1 yet, so the power target is not measured. Only the receive
-  slices (`cps_rx`) are behind clock gates, and the buffer, ordering,
-  crossbar and egress registers stay on the free clock. The power registers
-  at 0x200 are not yet linked from the vendor capability.
+- Throughput of the small build (test `throughput`): the lowest egress
+  reaches 87.5 % at seed 1 with destinations drawn per TLP, against 90 %.
+  Its link partners wait for ingress data credits, mostly VC0 completion
+  data, about a tenth of the time. Two rounds of tuning of the matching did
+  not reach the target. The large build meets it by a small margin (90.1 %).
+- Timing: neither build meets 533 MHz at the slow corner (table above). The
+  worst paths run from the crossbar's accept decision and the scheduler's
+  grant into the ingress buffer's fetch and free list in the same cycle.
+  Hold at the fast corner is missed at the ports in the small layout, where
+  the minimum input delay is small against the clock tree's insertion delay.
+- Review findings M1, M5, M7 and M8 of the design review are open: the
+  egress's wait for a stream is counted in beats rather than link time, a
+  flushed read handed to full UR record entries can wait on the local
+  source, a stream that is idle whenever its only egress grants can starve,
+  and a stream cannot accept ahead into an idle egress. None has a test yet.
+- VC1 queues are shared by every TC mapped to VC1, so a TLP of one TC can
+  wait behind another TC while its own slot passes (review R5).
+- Only the receive units (`cps_rx`) are behind clock gates. The buffer,
+  ordering, crossbar and egress registers load only with valid data but stay
+  on the free clock.
 - Parity errors are detected at every hop and acted on, but there is no
   injection control, no containment of the ingress port, and the egress
   unit's own detections are not reported as events. No test injects a parity
-  error yet.
+  error or corrupts a buffer RAM yet.
 - The switch's own error messages, INTx collapse, PME_TO_Ack gathering and
   the action on PME_Turn_Off are not built. These messages are consumed.
-- Synthesis, timing, layout and equivalence have not been run. `make elab`
-  warns about reads past the end of arrays whose size is not a power of two.
-- Coverage, formal proofs and mutants are not set up. The top-level
-  testbench also builds under Verilator, but there is no make target for it
-  yet, and with random register start values there the buffer's checker
-  (`a_spare_bound`) fires at the first clock edge, before the reset has
-  been sampled.
+- Mutants: 26 rows remain after four rows' lines were removed by the egress
+  rewrite, and the next draw adds rows. Of them 17 are killed. Two are
+  proved equivalent (`dv/mutants/prove.py`). Two crossbar rows survive the
+  crossbar unit test, three configuration rows survive `routing`, one row
+  survives as it changes an elaboration check, and one sits on a register
+  file that only the large build uses. Only killed rows are in CI.
+- `header_flood` checks that header-only TLPs into a full buffer are neither
+  lost nor reordered, but does not yet report how many one egress accepts on
+  consecutive cycles.
+- Coverage and formal proofs are not set up. Under Verilator only `smoke`
+  and `random` run in CI. The power test finds its probes by name through
+  VPI, which the Verilator build does not enable.
 - The reference model cannot tell a lost TLP from one that may have
   overflowed the receive buffer. The testbench's own check of
   CREDITS_ALLOCATED catches such a loss at the end of a test.
