@@ -93,10 +93,13 @@ The small build runs 10,000 VC1 TLPs in `schedule` to keep its run short.
 The throughput figure of the small build varies between about 86 % and 91 %
 from seed to seed and between builds of the tree.
 
-Synthesis at the slow corner (1875 ps) misses the clock in both builds. The
-figures below were measured by `make synth` and `make synth-check` on the
-tree before the egress buffer and the scheduler were connected, so they are
-older than the RTL.
+Synthesis at the slow corner (1875 ps) misses the clock in both builds.
+`make synth BUILD=small` on the RTL with the egress buffer and the scheduler
+connected gives a worst setup slack of -1348 ps with the synthesis layout
+estimate, and `make synth-check` times the same netlist at -792 ps. The
+rest of the table below was measured by `make synth` and `make synth-check`
+on the tree before the egress buffer and the scheduler were connected, and
+is older than the RTL.
 
 | figure | large | small |
 | --- | --- | --- |
@@ -106,10 +109,10 @@ older than the RTL.
 | area | 248,175 um² | 91,484 um² |
 | macros | 16 fakeram7_256x256, 8 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 40 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 12 fakeregfile_64x64 |
 
-`make pnr BUILD=small` on that netlist reached GDS with every net routed and
-no router DRC or antenna violation, at -280.5 ps of setup slack and -193.6 ps
-of hold slack at the slow corner. Equivalence of the routed netlist and the
-netlist test have not been run.
+`make pnr BUILD=small` on that older netlist reached GDS with every net
+routed and no router DRC or antenna violation, at -280.5 ps of setup slack
+and -193.6 ps of hold slack at the slow corner. Equivalence of the routed
+netlist and the netlist test have not been run.
 
 ## Known issues
 
@@ -121,11 +124,16 @@ fail `make test`. The list below also holds what is not built or not run.
   Its link partners wait for ingress data credits, mostly VC0 completion
   data, about a tenth of the time. Two rounds of tuning of the matching did
   not reach the target. The large build meets it by a small margin (90.1 %).
-- Timing: neither build meets 533 MHz at the slow corner (table above). The
-  worst paths run from the crossbar's accept decision and the scheduler's
-  grant into the ingress buffer's fetch and free list in the same cycle.
-  Hold at the fast corner is missed at the ports in the small layout, where
-  the minimum input delay is small against the clock tree's insertion delay.
+- Timing: neither build meets 533 MHz at the slow corner (figures above).
+  On today's RTL the worst paths run from the ingress queue heads, the
+  configuration's link rate, the ordering unit's broadcast select and the
+  egress backlog into the scheduler's grant registers, and from the
+  crossbar's accept into the ingress buffer's fetch. One attempt registered
+  the accept before the fetch. It took that family out of the 400 worst
+  paths but left the worst slack at -1382 ps, set by the grant paths, and
+  cost a cycle of latency, so it was not taken in. Hold at the fast corner
+  is missed at the ports in the small layout, where the minimum input delay
+  is small against the clock tree's insertion delay.
 - Review findings M1, M5, M7 and M8 of the design review are open: the
   egress's wait for a stream is counted in beats rather than link time, a
   flushed read handed to full UR record entries can wait on the local
@@ -153,7 +161,7 @@ fail `make test`. The list below also holds what is not built or not run.
   consecutive cycles.
 - Coverage and formal proofs are not set up. Under Verilator only `smoke`
   and `random` run in CI. The power test finds its probes by name through
-  VPI, which the Verilator build does not enable.
+  VPI, and the Verilator build makes no signal visible to it.
 - The reference model cannot tell a lost TLP from one that may have
   overflowed the receive buffer. The testbench's own check of
   CREDITS_ALLOCATED catches such a loss at the end of a test.
