@@ -160,7 +160,8 @@ fail `make test`. The list below also holds what is not built or not run.
   lost nor reordered, but does not yet report how many one egress accepts on
   consecutive cycles.
 - Coverage and formal proofs are not set up. Under Verilator only `smoke`
-  and `random` run in CI. The power test finds its probes by name through
+  and `random` run in CI, and the other top tests have not been run there
+  since the schedule, power and flush tests were added. The power test finds its probes by name through
   VPI, and the Verilator build makes no signal visible to it.
 - The reference model cannot tell a lost TLP from one that may have
   overflowed the receive buffer. The testbench's own check of
