@@ -196,6 +196,43 @@ package cps_pkg;
     return par;
   endfunction
 
+  // Lanes that hold header dwords in the first beat
+  function automatic logic [BEAT_DW-1:0] header_lanes(input logic hdr4);
+    logic [BEAT_DW-1:0] mask;
+    for (int lane = 0; lane < BEAT_DW; lane++) begin
+      mask[lane] = (lane < 3) || (lane == 3 && hdr4);
+    end
+    return mask;
+  endfunction
+
+  // Valid lanes whose parity bit disagrees with their data
+  function automatic logic [BEAT_DW-1:0] lane_errors(input logic [BEAT_W-1:0] data, input logic [BEAT_DW-1:0] par,
+                                                     input logic [BEAT_DW-1:0] dwen);
+    logic [BEAT_DW-1:0] errors;
+    for (int lane = 0; lane < BEAT_DW; lane++) begin
+      errors[lane] = dwen[lane] && (par[lane] != ^data[32*lane+:32]);
+    end
+    return errors;
+  endfunction
+
+  // What a parity check makes of one beat: a header error drops the TLP, a
+  // payload error in the first beat poisons it, a later one ends it nullified
+  typedef struct packed {
+    logic hdr;
+    logic pay0;
+    logic late;
+  } parity_verdict_t;
+
+  function automatic parity_verdict_t parity_verdict(input logic abort, input logic sop, input logic desc_err,
+                                                     input logic [BEAT_DW-1:0] lane_err,
+                                                     input logic [BEAT_DW-1:0] hdr_mask);
+    parity_verdict_t verdict;
+    verdict.hdr  = !abort && sop && (desc_err || |(lane_err & hdr_mask));
+    verdict.pay0 = !abort && sop && !verdict.hdr && |(lane_err & ~hdr_mask);
+    verdict.late = !abort && !sop && (desc_err || |lane_err);
+    return verdict;
+  endfunction
+
   function automatic logic desc_parity(input cps_desc_t desc);
     return ^desc;
   endfunction

@@ -168,23 +168,6 @@ module cps_tx
     return header;
   endfunction
 
-  function automatic logic [BEAT_DW-1:0] header_lanes(input logic hdr4);
-    logic [BEAT_DW-1:0] mask;
-    for (int lane = 0; lane < BEAT_DW; lane++) begin
-      mask[lane] = (lane < 3) || (lane == 3 && hdr4);
-    end
-    return mask;
-  endfunction
-
-  function automatic logic [BEAT_DW-1:0] lane_errors(input logic [BEAT_W-1:0] data, input logic [BEAT_DW-1:0] par,
-                                                     input logic [BEAT_DW-1:0] dwen);
-    logic [BEAT_DW-1:0] errors;
-    for (int lane = 0; lane < BEAT_DW; lane++) begin
-      errors[lane] = dwen[lane] && (par[lane] != ^data[32*lane+:32]);
-    end
-    return errors;
-  endfunction
-
   // Upper bound of a TLP's dwords before its descriptor is seen
   function automatic logic [BACKLOG_DW_W-1:0] dwords_bound(input logic [DCRD_W-1:0] credits,
                                                            input logic [BEATS_W-1:0] beats);
@@ -232,9 +215,9 @@ module cps_tx
   assign in_lane_err = lane_errors(egr.beat.data, egr.beat.par, egr.beat.dwen);
   assign in_hdr_mask = header_lanes(egr.desc.hdr4);
   assign in_desc_err = egr.desc_par != ^egr.desc;
-  assign in_hdr_err = !egr.abort && egr.beat.sop && (in_desc_err || |(in_lane_err & in_hdr_mask));
-  assign in_pay0_err = !egr.abort && egr.beat.sop && !in_hdr_err && |(in_lane_err & ~in_hdr_mask);
-  assign in_late_err = !egr.abort && !egr.beat.sop && (in_desc_err || |in_lane_err);
+  assign {in_hdr_err, in_pay0_err, in_late_err} = parity_verdict(
+      egr.abort, egr.beat.sop, in_desc_err, in_lane_err, in_hdr_mask
+  );
   assign sink_ur_end = !enter && egr.beat.eop && !egr.abort && !in_hdr_err && !in_late_err
       && (egr.beat.sop ? egr.desc.cls == CLS_NP : sink_capture);
   assign sink_ur_issue = xfer && sink_ur_end;
@@ -376,9 +359,9 @@ module cps_tx
   // LAST-HOP CHECK
   assign lane_err = lane_errors(head.beat.data, head.beat.par, head.beat.dwen);
   assign hdr_mask = header_lanes(rec.hdr4);
-  assign hdr_err = !head.aborted && head.beat.sop && (head.desc_err || |(lane_err & hdr_mask));
-  assign pay0_err = !head.aborted && head.beat.sop && !hdr_err && |(lane_err & ~hdr_mask);
-  assign late_err = !head.aborted && !head.beat.sop && (head.desc_err || |lane_err);
+  assign {hdr_err, pay0_err, late_err} = parity_verdict(
+      head.aborted, head.beat.sop, head.desc_err, lane_err, hdr_mask
+  );
 
   // A TLP whose abort beat is already in the buffer when its sop reaches the output is dropped
   // whole. One that aborts later has started, so it ends nullified, at its abort beat, or at its

@@ -121,14 +121,6 @@ module cps_xbar_egress
   logic                         out_err;
 
   // Lanes that hold header dwords in the sop beat
-  function automatic logic [BEAT_DW-1:0] header_lanes(input logic hdr4);
-    logic [BEAT_DW-1:0] mask;
-    for (int lane = 0; lane < BEAT_DW; lane++) begin
-      mask[lane] = (lane < 3) || (lane == 3 && hdr4);
-    end
-    return mask;
-  endfunction
-
   function automatic logic [127:0] header_of(input logic [127:0] data);
     logic [127:0] header;
     for (int dword = 0; dword < 4; dword++) begin
@@ -217,9 +209,9 @@ module cps_xbar_egress
   assign sel_abort = in_abort[front_stream];
   assign sel_lane_err = in_lane_err[front_stream];
   assign sel_hdr_mask = header_lanes(sel_desc.hdr4);
-  assign sel_hdr_err = !sel_abort && sel_beat.sop && (in_desc_err[front_stream] || |(sel_lane_err & sel_hdr_mask));
-  assign sel_pay0_err = !sel_abort && sel_beat.sop && !sel_hdr_err && |(sel_lane_err & ~sel_hdr_mask);
-  assign sel_late_err = !sel_abort && !sel_beat.sop && (in_desc_err[front_stream] || |sel_lane_err);
+  assign {sel_hdr_err, sel_pay0_err, sel_late_err} = parity_verdict(
+      sel_abort, sel_beat.sop, in_desc_err[front_stream], sel_lane_err, sel_hdr_mask
+  );
   assign sel_err = sel_hdr_err || sel_pay0_err || sel_late_err;
 
   // MOVE TO THE OUTPUT REGISTER
@@ -315,16 +307,11 @@ module cps_xbar_egress
   end
 
   // OUTPUT CHECK
-  always_comb begin
-    for (int lane = 0; lane < BEAT_DW; lane++) begin
-      out_lane_err[lane] = out_beat.dwen[lane] && (out_beat.par[lane] != ^out_beat.data[32*lane+:32]);
-    end
-  end
-
+  assign out_lane_err = lane_errors(out_beat.data, out_beat.par, out_beat.dwen);
   assign out_hdr_mask = header_lanes(out_desc.hdr4);
-  assign out_hdr_err = !out_abort && out_beat.sop && (out_desc_par != ^out_desc || |(out_lane_err & out_hdr_mask));
-  assign out_pay0_err = !out_abort && out_beat.sop && !out_hdr_err && |(out_lane_err & ~out_hdr_mask);
-  assign out_late_err = !out_abort && !out_beat.sop && (out_desc_par != ^out_desc || |out_lane_err);
+  assign {out_hdr_err, out_pay0_err, out_late_err} = parity_verdict(
+      out_abort, out_beat.sop, out_desc_par != ^out_desc, out_lane_err, out_hdr_mask
+  );
   assign out_err = out_hdr_err || out_pay0_err || out_late_err;
 
   always_comb begin

@@ -220,11 +220,7 @@ module cps_xbar_stream
   assign in_valid = in_full && !drop;
 
   // PARITY CHECK
-  always_comb begin
-    for (int lane = 0; lane < BEAT_DW; lane++) begin
-      in_lane_err[lane] = in_beat.dwen[lane] && (in_beat.par[lane] != ^in_beat.data[32*lane+:32]);
-    end
-  end
+  assign in_lane_err = lane_errors(in_beat.data, in_beat.par, in_beat.dwen);
 
   assign in_desc_err = in_desc_par != ^in_desc;
 
