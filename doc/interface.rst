@@ -230,9 +230,11 @@ completion               another downstream port whose bus range claims the
                          otherwise
 message by ID            as a completion, with an unsupported request where a
                          completion would be unexpected
-message to the root      the upstream port
-complex
-local message            ends in the switch
+message to the root      the upstream port; ERR_COR, ERR_NONFATAL and
+complex                  ERR_FATAL only while the bridges' SERR# enables
+                         allow it (see Error messages), and otherwise end in
+                         the switch
+local message            ends in the switch (INTx is collapsed there)
 gathered message         ends in the switch (PME_TO_Ack is gathered there)
 broadcast message        malformed
 ======================== ===================================================
@@ -550,8 +552,9 @@ unsupported request                         non-posted completed with UR, posted
 credit overrun by the partner               discarded; Receiver Overflow logged
 unexpected completion                       discarded; Unexpected Completion logged
 header parity error, any hop                TLP dropped before it leaves, or ended with
-                                            ``tx_nullify`` if it has begun; Uncorrectable
-                                            Internal Error, ``fault``
+                                            ``tx_nullify`` if it has begun; its ingress
+                                            port contained; Uncorrectable Internal
+                                            Error, ``fault``
 payload parity error in the first beat      EP set, TLP forwarded poisoned; Uncorrectable
                                             Internal Error, ``fault``
 payload parity error in a later beat        TLP ended with ``tx_nullify``; Uncorrectable
@@ -559,7 +562,62 @@ payload parity error in a later beat        TLP ended with ``tx_nullify``; Uncor
 poisoned TLP received                       forwarded with EP; Poisoned TLP Received
 =========================================== ================================================
 
-No TLP with a parity error ever leaves as good data.
+No TLP with a parity error ever leaves as good data. A TLP ended with
+``tx_nullify`` after a parity error gives its credits back as any nullified
+TLP does, and a dropped TLP was never counted.
+
+Containment
+~~~~~~~~~~~
+
+A header parity error contains the port that received the TLP and sets
+its bit in CONTAIN. The TLP's own port is known from the crossbar
+connection, not from its descriptor. While a port is contained:
+
+- Every TLP that it receives is discarded with no error logged, and its
+  credits are returned as for any discarded TLP. A non-posted request gets no
+  completion.
+- TLPs that it received before the error and that are still in the switch
+  may leave whole and good, end with ``tx_nullify`` or be discarded, and a
+  non-posted request among them may get no completion. The same holds for
+  those still in the switch when the port is released.
+- Its link and its credit return work as usual, and traffic between other
+  ports is not affected.
+
+An APB write of a one to the port's CONTAIN bit releases it. A TLP whose
+first beat arrives at ``rx_*`` more than 4 cycles after the ``pready`` of
+that write is forwarded as usual, and one whose first beat arrives between
+the containment and 4 cycles after that ``pready`` may be treated either
+way. A TLP from the local source with a header error is dropped and logged
+but contains nothing. Containment is a safety register state, so a hot
+reset keeps it.
+
+Parity error injection
+~~~~~~~~~~~~~~~~~~~~~~
+
+The safety island can test each check with the injection register (0x1A4).
+A write that sets INJECT_ARM arms one injection at the hop, kind and port it
+names. The next TLP that passes that hop at that port and has the named beat
+gets one parity bit inverted there, INJECT_ARM clears, and the hop's own
+check then finds the error as above.
+
+============================ ==================================================
+kind                         inverted bit, and the TLPs that qualify
+============================ ==================================================
+header                       the descriptor parity bit of the first beat; any
+                             TLP
+payload in the first beat    the parity of the highest lane of the first beat;
+                             a TLP whose first beat carries payload in that
+                             lane
+payload in a later beat      the parity of lane 0 of the second beat; a TLP of
+                             two beats or more
+============================ ==================================================
+
+At the crossbar input the port is the ingress port and either of its VC
+streams qualifies. At the crossbar output and the egress port it is the
+egress port, and the local port cannot be named. An injection armed at an
+egress port whose TLPs are all dropped or sunk waits for the next TLP that is
+sent. Writing the register while INJECT_ARM is set replaces the armed
+injection. A hop or kind of 3 arms nothing and INJECT_ARM reads as zero.
 
 Configuration space
 -------------------

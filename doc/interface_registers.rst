@@ -305,7 +305,49 @@ records an error of the table above (bit ``b``):
 Errors that reach one function in the same cycle are all recorded in the
 status bits. The First Error Pointer and Header Log then take the first
 unmasked one in this order: crossbar, receive path, local sink, flushed
-request.
+request. A parity error found at the egress port counts as one found by the
+crossbar.
+
+Error messages
+~~~~~~~~~~~~~~
+
+A function that records an error sends an error message upstream when the
+rules below allow it. The message leaves on port 0 from the local source,
+with the function's ID (see Function identity) as its requester ID.
+
+================ ===========================================================
+message          sent when the function records
+================ ===========================================================
+ERR_COR          an advisory non-fatal error, while Correctable Error Mask
+                 bit 13 is 0 and Correctable Error Reporting Enable is set
+ERR_NONFATAL     an error of severity 0 that is not advisory, while its
+                 mask bit is 0 and Non-Fatal Error Reporting Enable or SERR#
+                 Enable (0x004 bit 8) is set
+ERR_FATAL        an error of severity 1, while its mask bit is 0 and Fatal
+                 Error Reporting Enable or SERR# Enable is set
+================ ===========================================================
+
+- An Unsupported Request also needs Unsupported Request Reporting Enable,
+  except when its severity bit is 1.
+- A message of function ``p`` (``p`` at least 1) passes the upstream bridge
+  as one forwarded from its secondary side. It is sent only while function
+  0 has SERR# Enable in its bridge control, and for ERR_NONFATAL and
+  ERR_FATAL also SERR# Enable in its command register. Otherwise it is
+  dropped.
+- Each function holds one pending message of each kind. An error recorded
+  while a message of its kind is pending from that function adds no
+  message, so a burst of errors may send a single message. A pending message
+  is dropped by a reset of the configuration registers (core or hot reset).
+- The order between messages of different functions or kinds is free, and
+  so is their order against the other TLPs that the switch makes. A message
+  leaves after the error that caused it is recorded.
+
+ERR_COR, ERR_NONFATAL and ERR_FATAL received on downstream port ``p`` are
+forwarded upstream, unchanged, while function ``p`` has SERR# Enable in its
+bridge control and, for ERR_NONFATAL and ERR_FATAL, SERR# Enable in its
+command register, and function 0 has the same enables. Otherwise the message
+ends in the switch. A forwarded error message is ordered as a posted TLP
+from port ``p`` to port 0.
 
 Vendor-specific extended capability
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -332,10 +374,35 @@ offset bits         type   reset    field
 0x150  2            RW1CA  0        CORR: a function recorded an advisory non-fatal error
                                     while Correctable Error Mask bit 13 is 0
 0x154  2:0          RWA    0        INT_ENABLE: one bit for each bit of 0x150
+0x1A0  N-1:0        RW1CA  0        CONTAIN: port ``p`` is contained; a one written from
+                                    APB releases it
+0x1A4  1:0          RWA    0        INJECT_HOP: 0 crossbar input, 1 crossbar output,
+                                    2 egress port, 3 none
+0x1A4  3:2          RWA    0        INJECT_KIND: 0 header, 1 payload in the first beat,
+                                    2 payload in a later beat, 3 none
+0x1A4  6:4          RWA    0        INJECT_PORT: ingress port at the crossbar input,
+                                    egress port at the other two hops
+0x1A4  8            RWA    0        INJECT_ARM: a one arms one injection; cleared by
+                                    the switch when it is made
+0x1A8  15:0         RO     0        header parity errors found at the crossbar input
+0x1A8  31:16        RO     0        payload parity errors found at the crossbar input
+0x1AC  15:0         RO     0        header parity errors found at the crossbar output
+0x1AC  31:16        RO     0        payload parity errors found at the crossbar output
+0x1B0  15:0         RO     0        header parity errors found at the egress port
+0x1B0  31:16        RO     0        payload parity errors found at the egress port
 ====== ============ ====== ======== =====================================================
 
-Offsets 0x158 to 0x1FF are reserved for the scheduler and the safety
-controls and read as zero.
+Offsets 0x158 to 0x19B belong to the scheduler (see Schedule registers).
+Offsets 0x19C, 0x1B4 to 0x1FF and the unlisted bits read as zero. The
+registers at 0x1A0 to 0x1B0 are safety registers: ``rst_n`` resets them and
+a hot reset does not.
+
+The parity error counters count TLPs, each once at the hop that finds its
+error: as a header error when its first beat has one, and as a payload error
+otherwise. They stop at 0xFFFF. An APB write to a counter register, with any
+data and byte enables, clears both of its counters, and an error found in
+the same cycle is then counted from zero. A configuration write from the link
+leaves them unchanged. Their use is given in the Parity and errors section.
 
 A bit of 0x150 is set in the cycle after the error reaches configuration
 space. ``fault`` is high while FAULT is set. ``irq`` is high in every cycle
@@ -401,12 +468,51 @@ switch
 completion                    discarded; Unexpected Completion recorded
 ============================= ===================================================
 
-INTx messages are not yet collapsed to the upstream port, PME_TO_Ack is not
-yet gathered and PME_Turn_Off does not yet act. The switch consumes these
-messages. A TLP that reaches the local port with a lane or descriptor parity
-error is discarded and records an Uncorrectable Internal Error in
-function 0. The Unexpected Completion is recorded in the function of the
-port that received the completion.
+A TLP that reaches the local port with a lane or descriptor parity error is
+discarded and records an Uncorrectable Internal Error in function 0. The
+Unexpected Completion is recorded in the function of the port that received
+the completion.
+
+Messages made by the switch
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The local source sends the messages below to port 0 as posted TLPs on VC0,
+with TC0, attributes 0, tag 0, a 4-dword header with bytes 8 to 15 zero and
+no data. Posted messages from the local source may pass its completions.
+
+============== ============= ===================================================
+message        routing       requester ID
+============== ============= ===================================================
+Assert_INTx    local (100)   function 0
+Deassert_INTx  local (100)   function 0
+PME_TO_Ack     gathered (101) function 0
+ERR_COR and    to the root   the function that recorded the error (see Error
+others         (000)         messages)
+============== ============= ===================================================
+
+INTx. Each downstream port ``p`` keeps the state of its four virtual wires
+INTA to INTD, set by Assert_INTx and cleared by Deassert_INTx received on
+port ``p``. The state is cleared while the port is not reported up. Wire
+``x`` (0 for INTA) of port ``p`` drives wire ``(x + p - 1) mod 4`` of the
+upstream port, and an upstream wire is asserted while any downstream wire
+that drives it is. The switch sends Assert_INTx or Deassert_INTx for an
+upstream wire whenever its state differs from the last state sent for it,
+one message at a time, so a change that is undone before its message is
+made sends nothing. After a reset every wire was last sent deasserted. INTx
+messages received on port 0 end in the switch.
+
+PME_Turn_Off. A PME_Turn_Off received on port 0 is forwarded to every
+downstream port that is reported up, and the switch waits for PME_TO_Ack from
+each of them. A port counts as answered when a PME_TO_Ack arrives on it or
+when it stops being reported up. Once every port has answered, the switch
+sends one PME_TO_Ack to port 0. If no downstream port is reported up when
+the PME_Turn_Off arrives, the PME_TO_Ack is sent at once. A PME_TO_Ack that
+arrives while the switch is not waiting, or on a port that has already
+answered, ends in the switch. A second PME_Turn_Off while the switch waits
+restarts the wait with the ports that are then reported up.
+
+Every other message that ends in the switch is consumed with no further
+action.
 
 A configuration request is decoded as follows. The register offset is the
 Extended Register Number and Register Number of the request, its byte
