@@ -395,6 +395,106 @@ port                    width        meaning
 ``egress_backlog_dw``, the room on ``egress_beat_room`` and
 ``egress_tlp_room`` to the crossbar, and ``src_down`` from ``ingress_down``.
 
+RAM contents
+------------
+
+A testbench can corrupt a stored TLP by writing the word arrays of the RAM
+models directly. The paths below start at ``cps_top``; ``p`` is the port
+(0 to ``NUM_PORTS - 1``) and ``v`` the store VC. Every macro model keeps its
+contents in ``words[address]``, and each macro column holds the slice
+``[c*W +: W]`` of the stored word, where ``W`` is the macro's width. Bits
+above the stored word's width are padding and are never read.
+
+Ingress head store. Entry ``e`` holds beat 0 (the sop beat) of one TLP, so
+it holds the whole header in both builds. The stored word is the beat's data
+in bits ``[BEAT_W-1:0]`` (lane ``l`` in ``[32*l +: 32]``) with the lane
+parity bit ``l`` at bit ``BEAT_W + l``. The word is 132 bits wide in the
+small build and 264 bits in the large one. Base path:
+``g_port[p].u_buf.g_vc[v].u_vc.u_store.u_head_store``.
+
+===== ==== ======================================================= ==================================
+build VC   word array                                              mapping of entry ``e``
+===== ==== ======================================================= ==================================
+small 0    ``g_macro.g_row[0].g_column[c].g_deep.u_macro.words``   64x64 register file, ``c`` 0 to 2,
+                                                                   word ``e``
+small 1    ``g_flop.words``                                        flops, word ``e``
+large 0    ``g_macro.g_row[0].g_column[c].g_deep.u_macro.words``   64x64 register file, ``c`` 0 to 4,
+                                                                   word ``e``
+large 1    ``g_macro.g_row[0].g_column[c].g_shallow.u_macro.words`` 32x46 register file, ``c`` 0 to 5,
+                                                                   word ``e`` (16 to 31 unused)
+===== ==== ======================================================= ==================================
+
+The entry of a TLP is the head store's write address at its sop
+(``u_head_store.write_addr`` while ``write_en``), and it is also reported as
+``u_store.enq_entry`` when the TLP is linked.
+
+Ingress data store. Cell ``k`` of a TLP holds its beats ``2k+1`` (low half,
+bits ``[BEAT_STORE_W-1:0]``) and ``2k+2`` (high half), with ``BEAT_STORE_W``
+132 in the small build and 264 in the large one. Each half has the same
+layout as a head store word. A last beat that opens a cell is written to
+both halves. The cell's index is the macro address. Cells come from a free
+list, so the first cell of the TLP in entry ``e`` is
+``u_store.entry_first_cell[e]`` and the cell after ``k`` is
+``u_store.cell_link[k]``. The data store holds no header. Base path:
+``g_port[p].u_buf.g_vc[v].u_vc.u_store.u_data_store.g_macro.g_row[0]``.
+
+===== ==== ================================ ===================================================
+build VC   macros                            bits of the cell
+===== ==== ================================ ===================================================
+small 0    ``g_wide[0].g_deep.u_macro``      ``[255:0]`` (256x256 SRAM)
+           ``g_narrow.g_deep.u_macro``       ``[263:256]`` in its bits ``[7:0]`` (256x32 SRAM)
+small 1    ``g_wide[0].g_shallow.u_macro``   ``[255:0]`` (64x256 SRAM)
+           ``g_narrow.g_shallow.u_macro``    ``[263:256]`` in its bits ``[7:0]`` (64x28 SRAM)
+large 0    ``g_wide[0].g_deep.u_macro``      ``[255:0]`` (256x256 SRAM)
+           ``g_wide[1].g_deep.u_macro``      ``[511:256]``
+           ``g_narrow.g_deep.u_macro``       ``[527:512]`` in its bits ``[15:0]`` (256x32 SRAM)
+large 1    ``g_wide[0].g_shallow.u_macro``   ``[255:0]`` (64x256 SRAM)
+           ``g_wide[1].g_shallow.u_macro``   ``[511:256]``
+           ``g_narrow.g_shallow.u_macro``    ``[527:512]`` in its bits ``[15:0]`` (64x28 SRAM)
+===== ==== ================================ ===================================================
+
+Egress buffer. Every beat that enters the buffer of egress ``p`` is one word,
+and the sop beat's word holds the header. The descriptor is not stored here.
+Its parity verdict at the buffer input travels with each beat instead. The
+word, 140 bits in the small build and 276 in the large one, is laid out as
+follows.
+
+============= ======================== ===================
+field         small                    large
+============= ======================== ===================
+``desc_err``  0                        0
+``aborted``   1                        1
+``eop``       2                        2
+``sop``       3                        3
+``dwen``      ``[7:4]``                ``[11:4]``
+lane parity   ``[11:8]``               ``[19:12]``
+data          ``[139:12]``             ``[275:20]``
+============= ======================== ===================
+
+Lane ``l`` of the data starts at bit ``12 + 32*l`` (small) or ``20 + 32*l``
+(large), and its parity bit is bit ``8 + l`` or ``12 + l``. The register
+file is ``g_port[p].u_tx.u_buffer.u_ram.g_macro.g_row[r].g_column[c].g_deep.u_macro.words``
+with 64x64 macros, ``c`` 0 to 2 in the small build and 0 to 4 in the large
+one. Buffer address ``a`` is word ``a[5:0]`` of row ``r = a[6]`` in the small
+build (128 beats) and word ``a`` of row 0 in the large one (64 beats). The
+address advances by one for every beat written to the register file and
+wraps.
+
+Two timing points matter when a word is corrupted:
+
+- A beat that arrives while the register file is empty and the read-ahead
+  queue has room bypasses the register file into ``u_buffer.queue_word[0:3]``
+  (flops) and never has a word in the macros. Only a beat written with
+  ``u_buffer.ram_write`` high is in the macros, at ``u_buffer.write_addr``.
+- Every store reads ahead. A word changed after its read has been issued
+  (``read_issue`` and ``read_addr`` in the egress buffer, ``head_read_*`` and
+  ``cell_read_*`` in the ingress store) is never seen. The ingress stream can
+  read a cut-through TLP's sop beat a few cycles after its write.
+
+Note that the ingress buffer's bound checker asserts good lane parity at its
+stream output, so an ingress corruption also fires ``a_out_lane_parity`` in
+``cps_buf_checker``.
+
 Configuration: cps_cfg
 ----------------------
 
