@@ -32,6 +32,15 @@ module cps_cfg
     output logic irq,
     output logic fault,
 
+    // CONTAINMENT, INJECTION AND PARITY ERROR COUNTS
+    input  logic        [NUM_PORTS-1:0]                 contain_set,
+    output logic        [NUM_PORTS-1:0]                 contained,
+    output inject_cmd_t                                 inject,
+    input  logic                                        inject_made,
+    input  logic                                        inject_made_tag,
+    input  logic        [ NUM_HOPS-1:0][NUM_EGRESS-1:0] found_hdr,
+    input  logic        [ NUM_HOPS-1:0][NUM_EGRESS-1:0] found_pay,
+
     // UNITS
     cps_route_if.cfg    route,
     cps_event_if.cfg    rx_event    [NUM_PORTS],
@@ -277,6 +286,13 @@ module cps_cfg
       .fault_set   (|internal_pulse),
       .uncorr_set  (|uncorr_pulse),
       .corr_set    (|corr_pulse),
+      .contain_set (contain_set),
+      .contained   (contained),
+      .inject      (inject),
+      .inject_made (inject_made),
+      .inject_made_tag(inject_made_tag),
+      .found_hdr   (found_hdr),
+      .found_pay   (found_pay),
       .tc_vc1      (vendor_tc_vc1),
       .tc_en       (vendor_tc_en),
       .vc1_en      (vendor_vc1_en),

@@ -1,4 +1,4 @@
-// Vendor-specific extended capability of function 0: VC map, VC1 enables, schedules, safety status and interrupt.
+// Vendor-specific extended capability of function 0: VC map, VC1 enables, schedules, safety registers and interrupt.
 module cps_cfg_vendor
   import cps_pkg::*;
   import cps_cfg_pkg::*;
@@ -17,6 +17,15 @@ module cps_cfg_vendor
     input logic uncorr_set,
     input logic corr_set,
 
+    // CONTAINMENT, INJECTION AND PARITY ERROR COUNTS
+    input  logic        [ NUM_PORTS-1:0]                 contain_set,
+    output logic        [ NUM_PORTS-1:0]                 contained,
+    output inject_cmd_t                                  inject,
+    input  logic                                         inject_made,
+    input  logic                                         inject_made_tag,
+    input  logic        [  NUM_HOPS-1:0][NUM_EGRESS-1:0] found_hdr,
+    input  logic        [  NUM_HOPS-1:0][NUM_EGRESS-1:0] found_pay,
+
     // CONTROLS AND INTERRUPT
     output logic [   NUM_TC-1:0] tc_vc1,
     output logic [   NUM_TC-1:0] tc_en,
@@ -32,6 +41,11 @@ module cps_cfg_vendor
 
   localparam logic [NUM_TC-1:0] TC_VC1_RESET = 8'hC0;
   localparam logic [11:0] VSEC_LENGTH = 12'h0C0;
+  localparam logic [REG_ADDR_W-1:0] REG_CONTAIN = 10'h068;
+  localparam logic [REG_ADDR_W-1:0] REG_INJECT = 10'h069;
+  localparam logic [REG_ADDR_W-1:0] REG_PARITY_COUNT = 10'h06A;  // one register a hop from here
+  localparam int COUNT_W = 16;
+  localparam int FOUND_W = $clog2(NUM_EGRESS + 1);
 
   // REGISTERS
   logic [         NUM_TC-1:0] tc_vc1_q;
@@ -40,6 +54,11 @@ module cps_cfg_vendor
   logic [NUM_SAFETY_BITS-1:0] safety_status_q;
   logic [NUM_SAFETY_BITS-1:0] int_enable_q;
   logic                       irq_q;
+
+  logic [              NUM_PORTS-1:0] contain_q;
+  inject_cmd_t                        inject_q;
+  logic [NUM_HOPS-1:0][COUNT_W-1:0] hdr_count_q;
+  logic [NUM_HOPS-1:0][COUNT_W-1:0] pay_count_q;
 
   // READ
   logic                       sel;
@@ -55,6 +74,11 @@ module cps_cfg_vendor
       REG_VC1_ENABLE:    vendor_rdata = 32'(vc1_en_q);
       REG_SAFETY_STATUS: vendor_rdata = 32'(safety_status_q);
       REG_INT_ENABLE:    vendor_rdata = 32'(int_enable_q);
+      REG_CONTAIN:       vendor_rdata = 32'(contain_q);
+      REG_INJECT:        vendor_rdata = {23'h0, inject_q.armed, 1'b0, inject_q.port, inject_q.kind, inject_q.hop};
+      REG_PARITY_COUNT:  vendor_rdata = {pay_count_q[HOP_XBAR_IN], hdr_count_q[HOP_XBAR_IN]};
+      REG_PARITY_COUNT + 10'h1: vendor_rdata = {pay_count_q[HOP_XBAR_OUT], hdr_count_q[HOP_XBAR_OUT]};
+      REG_PARITY_COUNT + 10'h2: vendor_rdata = {pay_count_q[HOP_EGRESS], hdr_count_q[HOP_EGRESS]};
       default:           vendor_rdata = '0;
     endcase
   end
@@ -137,11 +161,102 @@ module cps_cfg_vendor
     end
   end
 
+  // CONTAINMENT
+  // A port contained in the cycle of its release stays contained.
+  logic [NUM_PORTS-1:0] contain_clear;
+
+  assign contain_clear = (wr_apb && acc.addr == REG_CONTAIN && acc.strb[0]) ? acc.wdata[NUM_PORTS-1:0] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contain_q <= '0;
+    end else begin
+      contain_q <= contain_set | (contain_q & ~contain_clear);
+    end
+  end
+
+  // INJECTION
+  // Every write that leaves an injection armed counts as a new arming, so a report
+  // of one made before the write, whose tag is the old one, leaves it armed.
+  logic         inject_write;
+  hop_e         write_hop;
+  inject_kind_e write_kind;
+  logic [2:0]   write_port;
+  logic         write_arm;
+
+  assign inject_write = wr_apb && acc.addr == REG_INJECT;
+  assign write_hop = acc.strb[0] ? hop_e'(acc.wdata[1:0]) : inject_q.hop;
+  assign write_kind = acc.strb[0] ? inject_kind_e'(acc.wdata[3:2]) : inject_q.kind;
+  assign write_port = acc.strb[0] ? acc.wdata[6:4] : inject_q.port;
+  assign write_arm = (acc.strb[1] ? acc.wdata[8] : inject_q.armed) && write_hop != HOP_NONE
+      && write_kind != INJECT_NONE;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_q <= '{armed: 1'b0, fresh: 1'b0, tag: 1'b0, hop: HOP_XBAR_IN, kind: INJECT_HDR, port: '0};
+    end else begin
+      inject_q.fresh <= 1'b0;
+      if (inject_write) begin
+        inject_q.hop   <= write_hop;
+        inject_q.kind  <= write_kind;
+        inject_q.port  <= write_port;
+        inject_q.armed <= write_arm;
+        if (write_arm) begin
+          inject_q.fresh <= 1'b1;
+          inject_q.tag   <= !inject_q.tag;
+        end
+      end else if (inject_made && inject_made_tag == inject_q.tag) begin
+        inject_q.armed <= 1'b0;
+      end
+    end
+  end
+
+  // PARITY ERROR COUNTERS
+  // The TLPs found in one cycle are added up a cycle before they are counted.
+  logic [NUM_HOPS-1:0][FOUND_W-1:0] hdr_found_q;
+  logic [NUM_HOPS-1:0][FOUND_W-1:0] pay_found_q;
+  logic [NUM_HOPS-1:0]              count_clear;
+
+  function automatic logic [FOUND_W-1:0] ones(input logic [NUM_EGRESS-1:0] found);
+    logic [FOUND_W-1:0] total;
+    total = '0;
+    for (int index = 0; index < NUM_EGRESS; index++) begin
+      total += FOUND_W'(found[index]);
+    end
+    return total;
+  endfunction
+
+  function automatic logic [COUNT_W-1:0] saturate(input logic [COUNT_W-1:0] count, input logic [FOUND_W-1:0] found);
+    logic [COUNT_W:0] sum;
+    sum = (COUNT_W + 1)'(count) + (COUNT_W + 1)'(found);
+    return sum[COUNT_W] ? '1 : sum[COUNT_W-1:0];
+  endfunction
+
+  for (genvar hop = 0; hop < NUM_HOPS; hop++) begin : g_count
+    assign count_clear[hop] = wr_apb && acc.addr == REG_PARITY_COUNT + REG_ADDR_W'(hop);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hdr_found_q[hop] <= '0;
+        pay_found_q[hop] <= '0;
+        hdr_count_q[hop] <= '0;
+        pay_count_q[hop] <= '0;
+      end else begin
+        hdr_found_q[hop] <= ones(found_hdr[hop]);
+        pay_found_q[hop] <= ones(found_pay[hop]);
+        hdr_count_q[hop] <= saturate(count_clear[hop] ? '0 : hdr_count_q[hop], hdr_found_q[hop]);
+        pay_count_q[hop] <= saturate(count_clear[hop] ? '0 : pay_count_q[hop], pay_found_q[hop]);
+      end
+    end
+  end
+
   // OUTPUTS
   assign tc_vc1 = tc_vc1_q;
   assign tc_en  = tc_en_q;
   assign vc1_en = vc1_en_q;
   assign irq    = (irq_q || sched_irq) && rst_n;
   assign fault  = safety_status_q[SAFETY_FAULT] && rst_n;
+  assign contained = contain_q;
+  assign inject = inject_q;
 
 endmodule

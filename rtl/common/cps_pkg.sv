@@ -137,6 +137,35 @@ package cps_pkg;
     EV_INTERNAL    = 3'd5
   } err_kind_e;
 
+  // Hops whose parity check can be tested by injection, and their counters
+  typedef enum logic [1:0] {
+    HOP_XBAR_IN  = 2'd0,
+    HOP_XBAR_OUT = 2'd1,
+    HOP_EGRESS   = 2'd2,
+    HOP_NONE     = 2'd3
+  } hop_e;
+
+  localparam int NUM_HOPS = 3;
+
+  // Parity bit an injection inverts
+  typedef enum logic [1:0] {
+    INJECT_HDR  = 2'd0,  // descriptor parity of the first beat
+    INJECT_PAY0 = 2'd1,  // highest lane of the first beat
+    INJECT_LATE = 2'd2,  // lane 0 of the second beat
+    INJECT_NONE = 2'd3
+  } inject_kind_e;
+
+  // Armed injection as the hops see it. The tag flips with every arming, so
+  // a report of an injection made for an older arming clears nothing.
+  typedef struct packed {
+    logic         armed;
+    logic         fresh;  // first cycle of a new arming
+    logic         tag;
+    hop_e         hop;
+    inject_kind_e kind;
+    logic [2:0]   port;
+  } inject_cmd_t;
+
   // Descriptor that travels beside every TLP
   typedef struct packed {
     logic [PORT_W-1:0]  egress;

@@ -30,7 +30,10 @@ module cps_rx
 
     cps_route_if.user route,
     cps_ingress_if.rx ing,
-    cps_event_if.src  err_event
+    cps_event_if.src  err_event,
+
+    // The port is contained: every TLP is discarded, with no error logged
+    input logic contained = 1'b0
 );
 
   // The slice takes a beat in every cycle out of reset, including the first.
@@ -292,6 +295,7 @@ module cps_rx
       .discard_vc   (discard_vc),
       .discard_cls  (discard_cls),
       .discard_need (discard_need),
+      .contained    (contained),
       .ing          (ing),
       .err_event    (err_event)
   );

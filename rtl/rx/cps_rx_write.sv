@@ -28,6 +28,8 @@ module cps_rx_write
     output cls_e              discard_cls,
     output logic [NEED_W-1:0] discard_need,
 
+    input logic contained,  // taken at the sop, for the whole TLP
+
     cps_ingress_if.rx ing,
     cps_event_if.src  err_event
 );
@@ -39,6 +41,8 @@ module cps_rx_write
   logic forward_sop;
   logic forward;
   logic forward_held;
+  logic silent;  // a TLP of a contained port, discarded with no error logged
+  logic silent_held;
   logic event_sop;
   logic event_held;
   err_kind_e kind_sop;
@@ -47,8 +51,9 @@ module cps_rx_write
   logic [127:0] header_held;
 
   assign sop = beat_valid && beat_sop;
-  assign forward_sop = result.forward && !malformed && !overflow;
+  assign forward_sop = result.forward && !malformed && !overflow && !contained;
   assign forward = beat_sop ? forward_sop : forward_held;
+  assign silent = beat_sop ? contained : silent_held;
 
   always_comb begin
     event_sop = 1'b1;
@@ -68,10 +73,12 @@ module cps_rx_write
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       forward_held <= 1'b0;
+      silent_held  <= 1'b0;
       event_held   <= 1'b0;
       kind_held    <= EV_MALFORMED;
     end else if (sop) begin
       forward_held <= forward_sop;
+      silent_held  <= contained;
       event_held   <= event_sop;
       kind_held    <= kind_sop;
     end
@@ -152,7 +159,7 @@ module cps_rx_write
 
   assign write_next = beat_valid && forward && beat_keep;
   assign end_next   = end_now && forward;
-  assign event_next = end_now && !beat_nullify && event_now;
+  assign event_next = end_now && !beat_nullify && event_now && !silent;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

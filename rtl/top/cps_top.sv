@@ -165,6 +165,33 @@ module cps_top
     end
   end
 
+  // CONTAINMENT, INJECTION AND PARITY ERROR COUNTS
+  // A contained port's receive path discards what it receives, and its TLPs already in an
+  // egress buffer are dropped there, or nullified once started, as those of a port whose link
+  // went down.
+  logic        [       NUM_PORTS-1:0]                 contained;
+  logic        [       NUM_PORTS-1:0]                 contain_set;
+  logic        [       NUM_PORTS-1:0]                 xbar_contain;
+  logic        [       NUM_PORTS-1:0][ NUM_PORTS-1:0] tx_contain;
+  logic        [       NUM_PORTS-1:0]                 local_contain;
+  inject_cmd_t                                        cfg_inject;
+  inject_cmd_t                                        inject_cmd;
+  logic                                               xbar_made;
+  logic                                               xbar_made_tag;
+  logic        [       NUM_PORTS-1:0]                 tx_made;
+  logic        [       NUM_PORTS-1:0]                 tx_made_tag;
+  logic                                               inject_made;
+  logic                                               inject_made_tag;
+  logic        [                 1:0][NUM_EGRESS-1:0] xbar_found_hdr;
+  logic        [                 1:0][NUM_EGRESS-1:0] xbar_found_pay;
+  logic        [       NUM_PORTS-1:0]                 tx_found_hdr;
+  logic        [       NUM_PORTS-1:0]                 tx_found_pay;
+  logic        [        NUM_HOPS-1:0][NUM_EGRESS-1:0] found_hdr;
+  logic        [        NUM_HOPS-1:0][NUM_EGRESS-1:0] found_pay;
+  logic        [       NUM_PORTS-1:0]                 tx_event_valid;
+  logic        [       NUM_PORTS-1:0][         127:0] tx_event_hdr;
+  logic        [       NUM_PORTS-1:0]                 tx_event_ack;
+
   // SLICE CLOCKS
   logic [   NUM_PORTS-1:0] rx_clock_en;
   logic [   NUM_PORTS-1:0] rx_clk;
@@ -199,7 +226,8 @@ module cps_top
         .port_up    (port_up),
         .route      (route),
         .ing        (ingress[port]),
-        .err_event  (rx_event[port])
+        .err_event  (rx_event[port]),
+        .contained  (contained[port])
     );
 
     cps_buf #(
@@ -231,7 +259,7 @@ module cps_top
         .clk        (clk),
         .rst_n      (pcie_rst_n),
         .link_up    (port_up[port]),
-        .src_down   (ingress_down),
+        .src_down   (ingress_down | contained),
         .idle       (egress_idle[port]),
         .backlog_dw (egress_backlog_dw[port]),
         .beat_room  (egress_beat_room[port]),
@@ -253,7 +281,16 @@ module cps_top
         .fc_npd     (tx_fc_npd[port]),
         .fc_cplh    (tx_fc_cplh[port]),
         .fc_cpld    (tx_fc_cpld[port]),
-        .fc_inf     (tx_fc_inf[port])
+        .fc_inf     (tx_fc_inf[port]),
+        .event_valid(tx_event_valid[port]),
+        .event_hdr  (tx_event_hdr[port]),
+        .event_ack  (tx_event_ack[port]),
+        .contain    (tx_contain[port]),
+        .found_hdr  (tx_found_hdr[port]),
+        .found_pay  (tx_found_pay[port]),
+        .inject     (inject_cmd),
+        .inject_made(tx_made[port]),
+        .inject_made_tag(tx_made_tag[port])
     );
   end
 
@@ -380,8 +417,67 @@ module cps_top
       .acc          (accept),
       .strm         (stream),
       .egr          (egress),
-      .err_event    (fabric_event)
+      .err_event    (fabric_event),
+      .tx_event_valid(tx_event_valid),
+      .tx_event_hdr (tx_event_hdr),
+      .tx_event_ack (tx_event_ack),
+      .contain      (xbar_contain),
+      .found_hdr    (xbar_found_hdr),
+      .found_pay    (xbar_found_pay),
+      .inject       (inject_cmd),
+      .inject_made  (xbar_made),
+      .inject_made_tag(xbar_made_tag)
   );
+
+  // LOCAL SINK HEADER CHECK
+  // The local sink discards a TLP in parity error itself. Its header errors contain the port
+  // that sent the TLP, here, as those found by the crossbar and the egress ports do.
+  parity_verdict_t local_verdict;
+  logic            unused_local_verdict;
+
+  assign local_verdict = parity_verdict(
+      egress[LOCAL_PORT].abort,
+      egress[LOCAL_PORT].beat.sop,
+      egress[LOCAL_PORT].desc_par != ^egress[LOCAL_PORT].desc,
+      lane_errors(egress[LOCAL_PORT].beat.data, egress[LOCAL_PORT].beat.par, egress[LOCAL_PORT].beat.dwen),
+      header_lanes(egress[LOCAL_PORT].desc.hdr4)
+  );
+  assign unused_local_verdict = local_verdict.pay0 ^ local_verdict.late;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_local_contain
+    assign local_contain[port] = egress[LOCAL_PORT].valid && egress[LOCAL_PORT].ready && local_verdict.hdr
+        && egress[LOCAL_PORT].src == PORT_W'(port);
+  end
+
+  logic [NUM_PORTS-1:0] contain_next;
+
+  always_comb begin
+    contain_next = xbar_contain | local_contain;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      contain_next |= tx_contain[port];
+    end
+  end
+
+  // SAFETY REGISTER PATHS
+  // One register each way between the units and configuration space. The injection command
+  // moves as a whole, so its fresh pulse and its fields arrive together.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contain_set     <= '0;
+      inject_cmd      <= '{armed: 1'b0, fresh: 1'b0, tag: 1'b0, hop: HOP_NONE, kind: INJECT_NONE, port: '0};
+      inject_made     <= 1'b0;
+      inject_made_tag <= 1'b0;
+      found_hdr       <= '0;
+      found_pay       <= '0;
+    end else begin
+      contain_set <= contain_next;
+      inject_cmd      <= cfg_inject;
+      inject_made     <= xbar_made || |tx_made;
+      inject_made_tag <= xbar_made ? xbar_made_tag : |(tx_made & tx_made_tag);
+      found_hdr       <= {NUM_EGRESS'(tx_found_hdr), xbar_found_hdr};
+      found_pay       <= {NUM_EGRESS'(tx_found_pay), xbar_found_pay};
+    end
+  end
 
   // CONFIGURATION, LOCAL SINK AND SOURCE
   logic                            pm_acc_valid;
@@ -408,6 +504,13 @@ module cps_top
       .pslverr      (pslverr),
       .irq          (irq),
       .fault        (fault),
+      .contain_set  (contain_set),
+      .contained    (contained),
+      .inject       (cfg_inject),
+      .inject_made  (inject_made),
+      .inject_made_tag(inject_made_tag),
+      .found_hdr    (found_hdr),
+      .found_pay    (found_pay),
       .route        (route),
       .rx_event     (rx_event),
       .fabric_event (fabric_event),

@@ -36,7 +36,20 @@ module cps_tx
     input logic [NUM_VC-1:0][   FC_DATA_W-1:0] fc_npd,
     input logic [NUM_VC-1:0][    FC_HDR_W-1:0] fc_cplh,
     input logic [NUM_VC-1:0][   FC_DATA_W-1:0] fc_cpld,
-    input logic [NUM_VC-1:0][NUM_FC_TYPES-1:0] fc_inf
+    input logic [NUM_VC-1:0][NUM_FC_TYPES-1:0] fc_inf,
+
+    // PARITY ERRORS OF THE LAST HOP, registered
+    output logic                 event_valid,
+    output logic [        127:0] event_hdr,
+    input  logic                 event_ack,
+    output logic [NUM_PORTS-1:0] contain,
+    output logic                 found_hdr,
+    output logic                 found_pay,
+
+    // PARITY ERROR INJECTION
+    input  inject_cmd_t inject,
+    output logic        inject_made,
+    output logic        inject_made_tag
 );
 
   localparam int EP_BIT = 14;  // of header dword 0, in lane 0 of the sop beat
@@ -44,6 +57,7 @@ module cps_tx
   localparam int RECORD_W = $clog2(RECORDS);
   localparam int RECORD_COUNT_W = $clog2(RECORDS + 1);
   localparam int SOURCE_SLOTS = 1 << PORT_W;
+  localparam int HIGH_LANE = BEAT_DW - 1;
 
   // Beat as the buffer holds it
   typedef struct packed {
@@ -120,6 +134,8 @@ module cps_tx
   logic rec_orphan;
 
   // LAST-HOP CHECK AT THE BUFFER OUTPUT
+  logic [BEAT_DW-1:0] head_par;  // after an injection
+  logic head_desc_err;
   logic [BEAT_DW-1:0] lane_err;
   logic [BEAT_DW-1:0] hdr_mask;
   logic hdr_err;
@@ -136,6 +152,12 @@ module cps_tx
   tx_beat_t next_beat;
   logic next_sink;
   logic [BEATS_W-1:0] head_popped;  // beats of the head TLP already popped
+
+  // ERROR REPORT
+  logic report_err;  // the head beat shows a parity error
+  logic report_stall;  // and the last report has not been taken
+  logic report_poisoned;  // the head TLP was counted for a first-beat payload error
+  logic [127:0] report_hdr_q;
 
   // TX OUTPUT REGISTER
   logic out_valid;
@@ -356,11 +378,69 @@ module cps_tx
     end
   end
 
+  // INJECTION
+  // The beat is changed as it leaves the buffer, ahead of the last-hop check. Only a TLP that
+  // will be sent can take it, so one that is dropped or sunk here leaves the injection armed.
+  logic inject_ready;  // armed for this port and not yet made here
+  logic inject_spent;
+  logic inject_fit;
+  logic inject_here;
+  logic inject_fire;
+  logic inject_late;  // the head TLP's second beat gets its lane 0 parity inverted
+
+  always_comb begin
+    case (inject.kind)
+      INJECT_HDR:  inject_fit = 1'b1;
+      INJECT_PAY0: inject_fit = head.beat.dwen[HIGH_LANE] && !hdr_mask[HIGH_LANE];
+      INJECT_LATE: inject_fit = rec.beats > BEATS_W'(1);
+      default:     inject_fit = 1'b0;
+    endcase
+  end
+
+  assign inject_ready = inject.armed && inject.hop == HOP_EGRESS && inject.port == 3'(PORT) && !inject_spent;
+  assign inject_here = inject_ready && head_valid && head.beat.sop && !head.aborted && !rec_aborted && !rec_orphan
+      && !sink_start && inject_fit;
+  assign inject_fire = inject_here && pop;
+
+  always_comb begin
+    head_par      = head.beat.par;
+    head_desc_err = head.desc_err;
+    if (inject_here && inject.kind == INJECT_HDR) begin
+      head_desc_err = !head.desc_err;
+    end
+    if (inject_here && inject.kind == INJECT_PAY0) begin
+      head_par[HIGH_LANE] = !head.beat.par[HIGH_LANE];
+    end
+    if (inject_late && !head.beat.sop) begin
+      head_par[0] = !head.beat.par[0];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_spent    <= 1'b0;
+      inject_late     <= 1'b0;
+      inject_made     <= 1'b0;
+      inject_made_tag <= 1'b0;
+    end else begin
+      if (inject_fire) begin
+        inject_spent <= 1'b1;
+      end else if (inject.fresh) begin
+        inject_spent <= 1'b0;
+      end
+      if (pop) begin
+        inject_late <= inject_fire && inject.kind == INJECT_LATE;
+      end
+      inject_made     <= inject_fire;
+      inject_made_tag <= inject.tag;
+    end
+  end
+
   // LAST-HOP CHECK
-  assign lane_err = lane_errors(head.beat.data, head.beat.par, head.beat.dwen);
+  assign lane_err = lane_errors(head.beat.data, head_par, head.beat.dwen);
   assign hdr_mask = header_lanes(rec.hdr4);
   assign {hdr_err, pay0_err, late_err} = parity_verdict(
-      head.aborted, head.beat.sop, head.desc_err, lane_err, hdr_mask
+      head.aborted, head.beat.sop, head_desc_err, lane_err, hdr_mask
   );
 
   // A TLP whose abort beat is already in the buffer when its sop reaches the output is dropped
@@ -370,12 +450,12 @@ module cps_tx
   assign sink_start = !rec_charged || !link_up;
   assign end_bad = !head.beat.sop && (head.aborted || late_err || rec_orphan);
   assign discard = head_valid && (head.beat.sop ? drop_start : drop_q);
-  assign pop = discard || (head_valid && out_free);
+  assign pop = (discard || (head_valid && out_free)) && !report_stall;
   assign give_valid = pop && rec_charged && (head.beat.sop ? drop_start : !drop_q && end_bad);
 
   always_comb begin
     next_beat.data    = head.beat.data;
-    next_beat.par     = head.beat.par;
+    next_beat.par     = head_par;
     next_beat.dwen    = head.beat.eop ? head.beat.dwen : '1;
     next_beat.sop     = head.beat.sop;
     next_beat.eop     = head.beat.eop;
@@ -386,7 +466,7 @@ module cps_tx
       next_beat.nullify = 1'b1;
     end else if (head.beat.sop) begin
       // A poisoned lane's parity is mended with the EP patch so that the beat stays consistent
-      next_beat.par = head.beat.par ^ (pay0_err ? lane_err & ~hdr_mask : '0);
+      next_beat.par = head_par ^ (pay0_err ? lane_err & ~hdr_mask : '0);
       if ((rec.ep || pay0_err) && !head.beat.data[EP_BIT]) begin
         next_beat.data[EP_BIT] = 1'b1;
         next_beat.par[0]       = !next_beat.par[0];
@@ -417,6 +497,46 @@ module cps_tx
       end else if (!link_up) begin
         sink_q <= 1'b1;
       end
+    end
+  end
+
+  // ERROR REPORT
+  // Every error found here is reported to configuration space, and a beat whose report
+  // cannot be made yet waits in the buffer as the crossbar's stages do. The header is
+  // the one in the buffer, which can itself be the corrupt part.
+  assign report_err = head_valid && (head.beat.sop ? hdr_err || pay0_err : !drop_q && late_err);
+  assign report_stall = report_err && event_valid;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      event_valid     <= 1'b0;
+      report_poisoned <= 1'b0;
+      contain         <= '0;
+      found_hdr       <= 1'b0;
+      found_pay       <= 1'b0;
+    end else begin
+      if (pop && report_err) begin
+        event_valid <= 1'b1;
+      end else if (event_ack) begin
+        event_valid <= 1'b0;
+      end
+      if (pop && head.beat.sop) begin
+        report_poisoned <= pay0_err;
+      end
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        contain[port] <= pop && head.beat.sop && hdr_err && rec.src == PORT_W'(port);
+      end
+      found_hdr <= pop && head.beat.sop && hdr_err;
+      found_pay <= pop && report_err && (head.beat.sop ? pay0_err : !report_poisoned);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (pop && head.beat.sop) begin
+      report_hdr_q <= header_of(head.beat.data[127:0]);
+    end
+    if (pop && report_err) begin
+      event_hdr <= head.beat.sop ? header_of(head.beat.data[127:0]) : report_hdr_q;
     end
   end
 

@@ -25,7 +25,22 @@ module cps_xbar
     cps_accept_if.fabric acc      [ NUM_EGRESS],
     cps_stream_if.fabric strm     [NUM_STREAMS],
     cps_egress_if.fabric egr      [ NUM_EGRESS],
-    cps_event_if.src     err_event
+    cps_event_if.src     err_event,
+
+    // ERROR REPORTS OF THE EGRESS PORTS, merged with the crossbar's own
+    input  logic [NUM_PORTS-1:0]        tx_event_valid,
+    input  logic [NUM_PORTS-1:0][127:0] tx_event_hdr,
+    output logic [NUM_PORTS-1:0]        tx_event_ack,
+
+    // CONTAINMENT AND COUNTS, registered, with HOP_XBAR_IN and HOP_XBAR_OUT as the first index
+    output logic [NUM_PORTS-1:0]                 contain,
+    output logic [          1:0][NUM_EGRESS-1:0] found_hdr,
+    output logic [          1:0][NUM_EGRESS-1:0] found_pay,
+
+    // PARITY ERROR INJECTION
+    input  inject_cmd_t inject,
+    output logic        inject_made,
+    output logic        inject_made_tag
 );
 
   // GRANTS
@@ -67,6 +82,20 @@ module cps_xbar
   logic [NUM_EGRESS-1:0][1:0] report_valid;
   logic [NUM_EGRESS-1:0][1:0][127:0] report_hdr;
   logic [NUM_EGRESS-1:0][1:0] report_ack;
+  logic [NUM_EGRESS-1:0][NUM_PORTS-1:0] egress_contain;
+  logic [NUM_EGRESS-1:0][1:0] egress_found_hdr;
+  logic [NUM_EGRESS-1:0][1:0] egress_found_pay;
+  logic [NUM_EGRESS-1:0] out_made;
+  logic [NUM_EGRESS-1:0] out_made_tag;
+
+  // INJECTION AT THE INPUT
+  logic [NUM_STREAMS-1:0] inject_want;
+  logic [NUM_STREAMS-1:0] inject_candidate;
+  logic [NUM_STREAMS-1:0] inject_fire;
+  logic inject_in_ready;
+  logic inject_in_spent;
+  logic in_made;
+  logic in_made_tag;
 
   // Ingress VC1 data credits that cover less than two maximum payloads of a class
   localparam bit VC1_SCARCE = CRD_PD_VC1 < MAX_PAYLOAD_DW / 2 || CRD_CPLD_VC1 < MAX_PAYLOAD_DW / 2;
@@ -135,9 +164,47 @@ module cps_xbar
         .in_lane_err (in_lane_err[stream]),
         .in_desc_err (in_desc_err[stream]),
         .in_take     (in_take[stream]),
-        .in_cut      (in_cut[stream])
+        .in_cut      (in_cut[stream]),
+        .inject_kind (inject.kind),
+        .inject_want (inject_want[stream]),
+        .inject_fire (inject_fire[stream])
     );
+
+    // Either VC stream of the named port can take the injection, VC0 first when both can.
+    // The field is three bits wide, so the local source is named only in the small build.
+    localparam bit Nameable = stream / NUM_VC < 8;
+
+    assign inject_candidate[stream] = Nameable && inject_in_ready && inject_want[stream]
+        && inject.port == 3'(stream / NUM_VC);
+
+    if (stream % NUM_VC == 0) begin : g_first_vc
+      assign inject_fire[stream] = inject_candidate[stream];
+    end else begin : g_second_vc
+      assign inject_fire[stream] = inject_candidate[stream] && !inject_candidate[stream-1];
+    end
   end
+
+  assign inject_in_ready = inject.armed && inject.hop == HOP_XBAR_IN && !inject_in_spent;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_in_spent <= 1'b0;
+      in_made         <= 1'b0;
+      in_made_tag     <= 1'b0;
+    end else begin
+      if (|inject_fire) begin
+        inject_in_spent <= 1'b1;
+      end else if (inject.fresh) begin
+        inject_in_spent <= 1'b0;
+      end
+      in_made     <= |inject_fire;
+      in_made_tag <= inject.tag;
+    end
+  end
+
+  // Only one hop can make the armed injection, so at most one of these reports is set
+  assign inject_made = in_made || |out_made;
+  assign inject_made_tag = in_made ? in_made_tag : |(out_made & out_made_tag);
 
   for (genvar stream = NUM_STREAMS; stream < STREAM_SLOTS; stream++) begin : g_no_stream
     assign in_valid[stream]    = 1'b0;
@@ -233,19 +300,48 @@ module cps_xbar
         .egr         (egr[egress]),
         .event_valid (report_valid[egress]),
         .event_hdr   (report_hdr[egress]),
-        .event_ack   (report_ack[egress])
+        .event_ack   (report_ack[egress]),
+        .contain     (egress_contain[egress]),
+        .found_hdr   (egress_found_hdr[egress]),
+        .found_pay   (egress_found_pay[egress]),
+        .inject      (inject),
+        .inject_made (out_made[egress]),
+        .inject_made_tag(out_made_tag[egress])
     );
+
+    assign found_hdr[HOP_XBAR_IN][egress]  = egress_found_hdr[egress][0];
+    assign found_hdr[HOP_XBAR_OUT][egress] = egress_found_hdr[egress][1];
+    assign found_pay[HOP_XBAR_IN][egress]  = egress_found_pay[egress][0];
+    assign found_pay[HOP_XBAR_OUT][egress] = egress_found_pay[egress][1];
+  end
+
+  always_comb begin
+    contain = '0;
+    for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+      contain |= egress_contain[egress];
+    end
   end
 
   // ERROR EVENTS
+  // A parity error found at an egress port is reported as one found by the crossbar.
+  localparam int NUM_REPORTS = 2 * NUM_EGRESS + NUM_PORTS;
+
+  logic [NUM_REPORTS-1:0]        merge_valid;
+  logic [NUM_REPORTS-1:0][127:0] merge_hdr;
+  logic [NUM_REPORTS-1:0]        merge_ack;
+
+  assign merge_valid = {tx_event_valid, report_valid};
+  assign merge_hdr = {tx_event_hdr, report_hdr};
+  assign {tx_event_ack, report_ack} = merge_ack;
+
   cps_xbar_event #(
-      .NUM_SOURCES(2 * NUM_EGRESS)
+      .NUM_SOURCES(NUM_REPORTS)
   ) u_event (
       .clk         (clk),
       .rst_n       (rst_n),
-      .report_valid(report_valid),
-      .report_hdr  (report_hdr),
-      .report_ack  (report_ack),
+      .report_valid(merge_valid),
+      .report_hdr  (merge_hdr),
+      .report_ack  (merge_ack),
       .err_event   (err_event)
   );
 

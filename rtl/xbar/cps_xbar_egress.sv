@@ -48,12 +48,24 @@ module cps_xbar_egress
     // ERROR REPORTS, index 0 from the mux stage and 1 from the output register
     output logic [1:0]        event_valid,
     output logic [1:0][127:0] event_hdr,
-    input  logic [1:0]        event_ack
+    input  logic [1:0]        event_ack,
+
+    // CONTAINMENT AND COUNTS, registered, index 0 for the mux stage and 1 for the output
+    output logic [NUM_PORTS-1:0] contain,
+    output logic [          1:0] found_hdr,
+    output logic [          1:0] found_pay,
+
+    // PARITY ERROR INJECTION AT THE OUTPUT
+    input  inject_cmd_t inject,
+    output logic        inject_made,
+    output logic        inject_made_tag
 );
 
   localparam int INDEX_W = (EGQ_DEPTH > 1) ? $clog2(EGQ_DEPTH) : 1;
   localparam int COUNT_W = $clog2(EGQ_DEPTH + 1);
   localparam int SOURCE_SLOTS = 1 << PORT_W;
+  localparam int HIGH_LANE = BEAT_DW - 1;
+  localparam bit IS_PORT = EGRESS < NUM_PORTS;  // the local sink cannot be named for an injection
 
   // SOURCE RESETS, one slot for every port number
   logic      [SOURCE_SLOTS-1:0] source_rst_n;
@@ -119,6 +131,13 @@ module cps_xbar_egress
   logic                         out_pay0_err;
   logic                         out_late_err;
   logic                         out_err;
+
+  // INJECTION
+  logic                         inject_ready;  // armed for this output and not yet made here
+  logic                         inject_spent;
+  logic                         inject_fit;
+  logic                         inject_here;
+  logic                         inject_late;  // the TLP's next beat gets its lane 0 parity inverted
 
   // Lanes that hold header dwords in the sop beat
   function automatic logic [127:0] header_of(input logic [127:0] data);
@@ -260,6 +279,54 @@ module cps_xbar_egress
       next_desc.ep  = 1'b1;
       next_desc_par = sel_desc_par ^ !sel_desc.ep;
     end
+    if (inject_here && inject.kind == INJECT_HDR) begin
+      next_desc_par = !next_desc_par;
+    end
+    if (inject_here && inject.kind == INJECT_PAY0) begin
+      next_beat.par[HIGH_LANE] = !next_beat.par[HIGH_LANE];
+    end
+    if (take && inject_late && !sel_beat.sop && !sel_abort) begin
+      next_beat.par[0] = !next_beat.par[0];
+    end
+  end
+
+  // INJECTION
+  // The beat is changed on its way into the output register, past the mux stage check, so the
+  // output check finds it. Only a TLP that the mux stage passes whole can take it.
+  always_comb begin
+    case (inject.kind)
+      INJECT_HDR:  inject_fit = 1'b1;
+      INJECT_PAY0: inject_fit = sel_beat.dwen[HIGH_LANE] && !sel_hdr_mask[HIGH_LANE];
+      INJECT_LATE: inject_fit = sel_desc.beats > BEATS_W'(1);
+      default:     inject_fit = 1'b0;
+    endcase
+  end
+
+  assign inject_ready = IS_PORT && inject.armed && inject.hop == HOP_XBAR_OUT && inject.port == 3'(EGRESS)
+      && !inject_spent;
+  assign inject_here = inject_ready && take && sel_beat.sop && !sel_abort && !sel_hdr_err && !sel_late_err
+      && inject_fit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_spent    <= 1'b0;
+      inject_late     <= 1'b0;
+      inject_made     <= 1'b0;
+      inject_made_tag <= 1'b0;
+    end else begin
+      if (inject_here) begin
+        inject_spent <= 1'b1;
+      end else if (inject.fresh) begin
+        inject_spent <= 1'b0;
+      end
+      if (retire) begin
+        inject_late <= 1'b0;
+      end else if (take) begin
+        inject_late <= inject_here && inject.kind == INJECT_LATE;
+      end
+      inject_made     <= inject_here;
+      inject_made_tag <= inject.tag;
+    end
   end
 
   always_ff @(posedge clk) begin
@@ -379,6 +446,26 @@ module cps_xbar_egress
     end
     if (out_send && out_err) begin
       event_hdr[1] <= out_beat.sop ? header_of(out_beat.data[127:0]) : hdr_q;
+    end
+  end
+
+  // CONTAINMENT AND COUNTS
+  // A TLP is counted once at a check, by its first beat when that has a header or payload error,
+  // and otherwise by the first later beat in error.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      contain   <= '0;
+      found_hdr <= '0;
+      found_pay <= '0;
+    end else begin
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        contain[port] <= (take && sel_hdr_err && front_src == PORT_W'(port))
+            || (out_send && out_hdr_err && out_src == PORT_W'(port));
+      end
+      found_hdr[0] <= take && sel_hdr_err;
+      found_pay[0] <= take && (sel_pay0_err || (sel_late_err && !mux_poison));
+      found_hdr[1] <= out_send && out_hdr_err;
+      found_pay[1] <= out_send && (out_pay0_err || (out_late_err && !out_poison));
     end
   end
 

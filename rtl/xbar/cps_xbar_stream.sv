@@ -35,8 +35,15 @@ module cps_xbar_stream
     output logic      [BEAT_DW-1:0] in_lane_err,
     output logic                    in_desc_err,
     input  logic                    in_take,      // an egress moves the beat on
-    input  logic                    in_cut        // and ends the TLP with it, so the rest is discarded
+    input  logic                    in_cut,       // and ends the TLP with it, so the rest is discarded
+
+    // PARITY ERROR INJECTION
+    input  inject_kind_e inject_kind,
+    output logic         inject_want,  // a sop beat enters that can take the injection
+    input  logic         inject_fire   // it takes it
 );
+
+  localparam int HIGH_LANE = BEAT_DW - 1;
 
   localparam int QUEUE_DEPTH = 2;
   localparam int COUNT_W = $clog2(QUEUE_DEPTH + 1);
@@ -207,11 +214,55 @@ module cps_xbar_stream
     end
   end
 
+  // INJECTION
+  // The beat is changed as it enters the input register, so the mux stage check finds it.
+  // The second beat of a TLP that took a later-beat injection is changed one take later.
+  logic inject_late;  // the next beat taken gets its lane 0 parity inverted
+  logic inject_fit;
+  logic [BEAT_DW-1:0] take_hdr_mask;
+  cps_beat_t take_beat;
+  logic take_desc_par;
+
+  assign take_hdr_mask = header_lanes(strm.desc.hdr4);
+
+  always_comb begin
+    case (inject_kind)
+      INJECT_HDR:  inject_fit = 1'b1;
+      INJECT_PAY0: inject_fit = strm.beat.dwen[HIGH_LANE] && !take_hdr_mask[HIGH_LANE];
+      INJECT_LATE: inject_fit = strm.desc.beats > BEATS_W'(1);
+      default:     inject_fit = 1'b0;
+    endcase
+  end
+
+  assign inject_want = take && strm.beat.sop && !strm.abort && inject_fit;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !src_rst_n) begin
+      inject_late <= 1'b0;
+    end else if (take) begin
+      inject_late <= inject_fire && inject_kind == INJECT_LATE;
+    end
+  end
+
+  always_comb begin
+    take_beat     = strm.beat;
+    take_desc_par = strm.desc_par;
+    if (inject_fire && inject_kind == INJECT_HDR) begin
+      take_desc_par = !strm.desc_par;
+    end
+    if (inject_fire && inject_kind == INJECT_PAY0) begin
+      take_beat.par[HIGH_LANE] = !strm.beat.par[HIGH_LANE];
+    end
+    if (inject_late && !strm.beat.sop) begin
+      take_beat.par[0] = !strm.beat.par[0];
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (take) begin
-      in_beat     <= strm.beat;
+      in_beat     <= take_beat;
       in_desc     <= strm.desc;
-      in_desc_par <= strm.desc_par;
+      in_desc_par <= take_desc_par;
       in_abort    <= strm.abort;
       in_egress   <= front_egress;
     end

@@ -53,6 +53,8 @@ module tb;
     bit          ur_seen;
     bit          hop_fault;     // hit by a fault between the crossbar and the egress port
     bit          request_data;  // a request with data, which ends in a buffer abort more often
+    int          inject_hop;    // hop of a parity injection it took, or -1
+    inject_kind_e inject_kind;
   } tlp_t;
 
   typedef struct {
@@ -144,6 +146,20 @@ module tb;
   logic [BACKLOG_DW_W-1:0] tx_backlog_dw[NUM_PORTS];
   logic [BEAT_ROOM_W-1:0] tx_beat_room[NUM_PORTS];
   logic [TLP_ROOM_W-1:0] tx_tlp_room[NUM_PORTS];
+  inject_cmd_t inject;
+  logic inject_made;
+  logic inject_made_tag;
+  logic [NUM_PORTS-1:0] contain;
+  logic [1:0][NUM_EGRESS-1:0] found_hdr;
+  logic [1:0][NUM_EGRESS-1:0] found_pay;
+  logic [NUM_PORTS-1:0] tx_event_valid;
+  logic [NUM_PORTS-1:0][127:0] tx_event_hdr;
+  logic [NUM_PORTS-1:0] tx_event_ack;
+  logic [NUM_PORTS-1:0][NUM_PORTS-1:0] tx_contain;
+  logic [NUM_PORTS-1:0] tx_found_hdr;
+  logic [NUM_PORTS-1:0] tx_found_pay;
+  logic [NUM_PORTS-1:0] tx_made;
+  logic [NUM_PORTS-1:0] tx_made_tag;
   logic [BEAT_ROOM_W-1:0] beat_room[NUM_PORTS];  // an egress with no port model has room for all
   logic [TLP_ROOM_W-1:0] tlp_room[NUM_PORTS];
 
@@ -224,7 +240,16 @@ module tb;
       .acc      (acc),
       .strm     (strm),
       .egr      (egr),
-      .err_event(err_event)
+      .err_event(err_event),
+      .tx_event_valid(tx_event_valid),
+      .tx_event_hdr(tx_event_hdr),
+      .tx_event_ack(tx_event_ack),
+      .contain  (contain),
+      .found_hdr(found_hdr),
+      .found_pay(found_pay),
+      .inject   (inject),
+      .inject_made(inject_made),
+      .inject_made_tag(inject_made_tag)
   );
 
   // SCHEDULERS AND EGRESS PORTS OF THE THROUGHPUT TEST
@@ -318,7 +343,16 @@ module tb;
         .fc_npd    (fc_npd),
         .fc_cplh   (fc_cplh),
         .fc_cpld   (fc_cpld),
-        .fc_inf    (fc_inf)
+        .fc_inf    (fc_inf),
+        .event_valid(tx_event_valid[port]),
+        .event_hdr (tx_event_hdr[port]),
+        .event_ack (tx_event_ack[port]),
+        .contain   (tx_contain[port]),
+        .found_hdr (tx_found_hdr[port]),
+        .found_pay (tx_found_pay[port]),
+        .inject    (inject),
+        .inject_made(tx_made[port]),
+        .inject_made_tag(tx_made_tag[port])
     );
   end
 
@@ -355,6 +389,20 @@ module tb;
   int unsigned gnt_id[NUM_EGRESS];
   int event_count[int unsigned];
   int unsigned next_id;
+
+  // PARITY SAFETY REFERENCE
+  bit inject_mode;  // armed injections on clean traffic after the random phase
+  bit inject_pending;  // armed, and no TLP has taken it yet
+  int inject_armed;
+  int inject_taken;
+  int inject_made_count;
+  int stale_made;
+  longint want_found[2][2];  // crossbar hop, header or payload
+  longint seen_found[2][2];
+  longint seen_tx_found;
+  int want_contain[NUM_PORTS];
+  int seen_contain[NUM_PORTS];
+  longint hop_reports;
   int reset_left[NUM_EGRESS];
   bit generate_on;
   longint accepted;
@@ -458,11 +506,12 @@ module tb;
     result.abort = 1'b0;
     result.desc  = tlp.desc;
     result.last  = 1'b0;
-    if (tlp.fault inside {FAULT_PAY0, FAULT_PAY0_LATE}) begin
+    if (tlp.fault inside {FAULT_PAY0, FAULT_PAY0_LATE} || tlp.inject_kind == INJECT_PAY0) begin
       result.desc.ep = 1'b1;
     end
     result.desc_par = desc_parity(result.desc);
-    if (tlp.fault inside {FAULT_HDR_LANE, FAULT_DESC} || index == tlp.abort_at || index == tlp.late_beat) begin
+    if (tlp.fault inside {FAULT_HDR_LANE, FAULT_DESC} || index == tlp.abort_at || index == tlp.late_beat
+        || tlp.inject_kind == INJECT_HDR || (tlp.inject_kind == INJECT_LATE && index == 1)) begin
       result.beat.sop = index == 0;
       result.beat.eop = 1'b1;
       result.abort    = 1'b1;
@@ -475,6 +524,31 @@ module tb;
     end
     result.last = result.beat.eop;
     return result;
+  endfunction
+
+  // The TLP has the beat that an injection of this kind changes
+  function automatic bit inject_fits(tlp_t tlp, inject_kind_e kind);
+    cps_beat_t first;
+    first = clean_beat(tlp, 0);
+    case (kind)
+      INJECT_HDR:  return 1'b1;
+      INJECT_PAY0: return first.dwen[BEAT_DW-1] && BEAT_DW - 1 >= header_dwords(tlp);
+      INJECT_LATE: return tlp.beats > 1;
+      default:     return 1'b0;
+    endcase
+  endfunction
+
+  // The armed injection goes to this TLP at this hop
+  function automatic void take_injection(int unsigned id, hop_e hop);
+    tlps[id].inject_hop = int'(hop);
+    tlps[id].inject_kind = inject.kind;
+    tlps[id].events++;
+    inject_pending = 1'b0;
+    inject_taken++;
+    want_found[hop][inject.kind == INJECT_HDR ? 0 : 1]++;
+    if (inject.kind == INJECT_HDR && tlps[id].src < NUM_PORTS) begin
+      want_contain[tlps[id].src]++;
+    end
   endfunction
 
   function automatic tlp_t new_tlp(int stream, int egress, int cls);
@@ -536,6 +610,8 @@ module tb;
     tlp.tx_seen = 1'b0;
     tlp.ur_seen = 1'b0;
     tlp.hop_fault = 1'b0;
+    tlp.inject_hop = -1;
+    tlp.inject_kind = INJECT_NONE;
     if (chance(tlp.request_data ? 300 : abort_permille)) begin
       tlp.abort_at = pick(1, tlp.beats);
     end
@@ -661,6 +737,10 @@ module tb;
         int unsigned id;
         id = err_event.hdr[127:96];
         reports++;
+        // A fault on the last hop can hit dword 0 of the header that the egress port reports
+        if (tlps.exists(id ^ 1) && tlps[id^1].hop_fault && err_event.hdr[95:64] == pattern(id ^ 1, 1)) begin
+          id = id ^ 1;
+        end
         if (!tlps.exists(id)) begin
           fail($sformatf("report names TLP %0d, which was never made", id));
         end else begin
@@ -670,6 +750,30 @@ module tb;
             end
           end
           event_count[id] = event_count.exists(id) ? event_count[id] + 1 : 1;
+        end
+      end
+
+      // Parity safety outputs
+      for (int hop = 0; hop < 2; hop++) begin
+        seen_found[hop][0] += $countones(found_hdr[hop]);
+        seen_found[hop][1] += $countones(found_pay[hop]);
+      end
+      seen_tx_found += $countones(tx_found_hdr) + $countones(tx_found_pay);
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        seen_contain[port] += int'(contain[port]);
+        for (int egress = 0; egress < NUM_PORTS; egress++) begin
+          seen_contain[port] += int'(tx_contain[egress][port]);
+        end
+      end
+      if (inject_made || |tx_made) begin
+        if ($countones({inject_made, tx_made}) > 1) begin
+          fail("two injections reported made in one cycle");
+        end
+        if ((inject_made ? inject_made_tag : |(tx_made & tx_made_tag)) == inject.tag && inject.armed) begin
+          inject_made_count++;
+          inject.armed <= 1'b0;
+        end else begin
+          stale_made++;
         end
       end
 
@@ -702,6 +806,10 @@ module tb;
             expect_t     want;
             bit          early_end;
             id = egress_cur[egress];
+            if (inject_pending && inject.hop == HOP_XBAR_OUT && int'(inject.port) == egress && egr_beat[egress].sop
+                && egress_idx[egress] == 0 && inject_fits(tlps[id], inject.kind)) begin
+              take_injection(id, HOP_XBAR_OUT);
+            end
             tlp = tlps[id];
             want = expected(tlp, egress_idx[egress]);
             early_end = tlp.affected && egr_abort[egress] && egr_beat[egress].eop && !want.abort
@@ -940,7 +1048,14 @@ module tb;
 
       credit_stalls += $countones(hdr_short);
 
-      // Stream beats taken by the crossbar
+      // Stream beats taken by the crossbar, VC0 first for an injection
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        if (strm_valid[stream] && strm_ready[stream] && strm_beat[stream].sop && !strm_abort[stream]
+            && inject_pending && inject.hop == HOP_XBAR_IN && stream / NUM_VC < 8 && int'(inject.port) == stream / NUM_VC
+            && stream_q[stream].size() != 0 && inject_fits(tlps[stream_q[stream][0]], inject.kind)) begin
+          take_injection(stream_q[stream][0], HOP_XBAR_IN);
+        end
+      end
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         if (strm_valid[stream] && strm_ready[stream]) begin
           if (strm_beat[stream].eop) begin
@@ -1147,6 +1262,66 @@ module tb;
     end
   end
 
+  // Counts of parity errors, containments and injections. A TLP whose source was reset may or may
+  // not have reached the check.
+  task automatic parity_checks();
+    longint least[2][2];
+    longint most[2][2];
+    int contain_least[NUM_PORTS];
+    int contain_most[NUM_PORTS];
+    for (int hop = 0; hop < 2; hop++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        least[hop][kind] = want_found[hop][kind];
+        most[hop][kind]  = want_found[hop][kind];
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      contain_least[port] = want_contain[port];
+      contain_most[port]  = want_contain[port];
+    end
+    foreach (tlps[id]) begin
+      int kind;
+      kind = tlps[id].fault inside {FAULT_HDR_LANE, FAULT_DESC} ? 0
+           : tlps[id].fault inside {FAULT_PAY0, FAULT_PAY0_LATE, FAULT_LATE_LANE, FAULT_LATE_DESC} ? 1 : -1;
+      // A fault on the last hop that hits the first beat is a header error there
+      if (tlps[id].hop_fault && tlps[id].src < NUM_PORTS) begin
+        contain_most[tlps[id].src]++;
+      end
+      if (tlps[id].accepted && kind >= 0) begin
+        most[HOP_XBAR_IN][kind]++;
+        least[HOP_XBAR_IN][kind] += longint'(!tlps[id].affected);
+        if (kind == 0 && tlps[id].src < NUM_PORTS) begin
+          contain_most[tlps[id].src]++;
+          contain_least[tlps[id].src] += int'(!tlps[id].affected);
+        end
+      end
+    end
+    for (int hop = 0; hop < 2; hop++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        if (seen_found[hop][kind] < least[hop][kind] || seen_found[hop][kind] > most[hop][kind]) begin
+          fail($sformatf("hop %0d found %0d TLPs with %s errors, want %0d to %0d", hop, seen_found[hop][kind],
+                         kind == 0 ? "header" : "payload", least[hop][kind], most[hop][kind]));
+        end
+      end
+    end
+    // Header errors of one port found in the same cycle give it one containment pulse
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if ((contain_least[port] > 0 && seen_contain[port] == 0) || seen_contain[port] > contain_most[port]) begin
+        fail($sformatf("port %0d contained %0d times, want 1 to %0d", port, seen_contain[port], contain_most[port]));
+      end
+    end
+    if (seen_tx_found != hop_reports) begin
+      fail($sformatf("egress ports found %0d TLPs in error and reported %0d", seen_tx_found, hop_reports));
+    end
+    if (credits && hop_faults > 20 && hop_reports == 0) begin
+      fail($sformatf("%0d faults on the last hop and no report from an egress port", hop_faults));
+    end
+    if (inject_made_count != inject_taken || inject_taken != inject_armed || stale_made != 0) begin
+      fail($sformatf("%0d injections armed, %0d taken by a TLP, %0d reported made, %0d reports for no arming",
+                     inject_armed, inject_taken, inject_made_count, stale_made));
+    end
+  endtask
+
   // Every accepted TLP must be delivered and every report must have come
   task automatic final_checks();
     int outstanding;
@@ -1173,7 +1348,10 @@ module tb;
       int want;
       count = event_count.exists(id) ? event_count[id] : 0;
       want  = tlps[id].accepted ? tlps[id].events : 0;
-      if (tlps[id].affected ? count > want : count != want) begin
+      // A fault on the last hop adds the egress port's report, unless the beat it hit was not checked there
+      if (tlps[id].hop_fault && !tlps[id].affected && count == want + 1) begin
+        hop_reports++;
+      end else if (tlps[id].affected ? count > want : count != want) begin
         fail($sformatf("TLP %0d caused %0d reports, want %0d", id, count, want));
       end
     end
@@ -1214,9 +1392,72 @@ module tb;
         fail($sformatf("request %0d got a UR request although it did not end good", id));
       end
     end
+    parity_checks();
     if (min_latency != 3) begin
       fail($sformatf("shortest accept to egress latency is %0d cycles, want 3", min_latency));
     end
+  endtask
+
+  // Wait until every generated TLP has been delivered
+  task automatic drain();
+    int waited;
+    int outstanding;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+      outstanding = 0;
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        outstanding += egress_q[egress].size() + int'(egress_busy[egress]);
+        for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+          for (int cls = 0; cls < NUM_CLS; cls++) begin
+            outstanding += voq[stream][egress][cls].size();
+          end
+        end
+      end
+    end while (outstanding != 0 && waited < 20000);
+  endtask
+
+  // Injections armed one at a time on a drained crossbar, so the reference knows which TLP is next
+  // at the named hop and port. Each hop and kind gets three, at random ports.
+  task automatic run_injections();
+    fault_permille = 0;
+    abort_permille = 0;
+    reset_permille = 0;
+    for (int round = 0; round < 18; round++) begin
+      hop_e         hop;
+      inject_kind_e kind;
+      int           port;
+      int           waited;
+      hop  = (round % 2 == 0) ? HOP_XBAR_IN : HOP_XBAR_OUT;
+      kind = inject_kind_e'((round / 2) % 3);
+      port = (hop == HOP_XBAR_IN) ? pick(0, (NUM_EGRESS < 8 ? NUM_EGRESS : 8) - 1) : pick(0, NUM_PORTS - 1);
+      @(posedge clk);
+      inject <= '{armed: 1'b1, fresh: 1'b1, tag: !inject.tag, hop: hop, kind: kind, port: 3'(port)};
+      inject_pending = 1'b1;
+      inject_armed++;
+      @(posedge clk);
+      inject.fresh <= 1'b0;
+      generate_on = 1'b1;
+      waited = 0;
+      while (inject_pending && waited < 5000) begin
+        @(posedge clk);
+        waited++;
+      end
+      generate_on = 1'b0;
+      if (inject_pending) begin
+        fail($sformatf("no TLP took the injection of kind %0d at hop %0d port %0d", kind, hop, port));
+        inject_pending = 1'b0;
+        inject.armed <= 1'b0;
+      end
+      drain();
+      repeat (10) @(posedge clk);
+      if (inject.armed) begin
+        fail($sformatf("injection of kind %0d at hop %0d port %0d still armed after its TLP", kind, hop, port));
+        inject.armed <= 1'b0;
+      end
+    end
+    $display("xbar: %0d injections armed, %0d made", inject_armed, inject_made_count);
   endtask
 
   task automatic throughput_report();
@@ -1236,6 +1477,7 @@ module tb;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
     tput           = $test$plusargs("throughput");
     credits        = tput && $test$plusargs("credits");
+    inject_mode    = !tput;
     next_down      = longint'(WARMUP);
     nullified      = 0;
     dropped_whole  = 0;
@@ -1248,6 +1490,24 @@ module tb;
     fault_permille = tput ? (credits ? 60 : 0) : 120;
     abort_permille = tput ? (credits ? 20 : 0) : 40;
     reset_permille = tput ? 0 : 2;
+    inject         = '{armed: 1'b0, fresh: 1'b0, tag: 1'b0, hop: HOP_NONE, kind: INJECT_NONE, port: '0};
+    inject_pending = 1'b0;
+    inject_armed   = 0;
+    inject_taken   = 0;
+    inject_made_count = 0;
+    stale_made     = 0;
+    seen_tx_found  = 0;
+    hop_reports    = 0;
+    for (int hop = 0; hop < 2; hop++) begin
+      for (int kind = 0; kind < 2; kind++) begin
+        want_found[hop][kind] = 0;
+        seen_found[hop][kind] = 0;
+      end
+    end
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      want_contain[port] = 0;
+      seen_contain[port] = 0;
+    end
     gen_permille   = 300;
     rng_state      = 32'h1234_5677 ^ (seed * 32'h9e37_79b9);
     if (rng_state == 0) rng_state = 1;
@@ -1313,23 +1573,9 @@ module tb;
       repeat (cycles) @(posedge clk);
     end
     generate_on = 1'b0;
-    begin
-      int waited;
-      int outstanding;
-      waited = 0;
-      do begin
-        @(posedge clk);
-        waited++;
-        outstanding = 0;
-        for (int egress = 0; egress < NUM_EGRESS; egress++) begin
-          outstanding += egress_q[egress].size() + int'(egress_busy[egress]);
-          for (int stream = 0; stream < NUM_STREAMS; stream++) begin
-            for (int cls = 0; cls < NUM_CLS; cls++) begin
-              outstanding += voq[stream][egress][cls].size();
-            end
-          end
-        end
-      end while (outstanding != 0 && waited < 20000);
+    drain();
+    if (inject_mode) begin
+      run_injections();
     end
     repeat (40) @(posedge clk);
     final_checks();
