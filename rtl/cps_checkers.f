@@ -16,6 +16,8 @@ rtl/tas/cps_tas_common_checker.sv
 rtl/tas/cps_tas_common_bind.sv
 rtl/cfg/cps_cfg_checker.sv
 rtl/cfg/cps_cfg_bind.sv
+rtl/cfg/cps_cfg_vendor_checker.sv
+rtl/cfg/cps_cfg_vendor_bind.sv
 rtl/ord/cps_ord_checker.sv
 rtl/ord/cps_ord_bind.sv
 rtl/pm/cps_pm_checker.sv

@@ -28,5 +28,7 @@ bind cps_rx cps_rx_checker #(
     .end_vc     (ing.end_vc),
     .end_status (ing.end_status),
     .event_valid(err_event.valid),
-    .event_kind (err_event.kind)
+    .event_kind (err_event.kind),
+    .contain_sop(u_write.sop && contained),
+    .silent_beat(u_write.beat_valid && u_write.silent)
 );

@@ -38,7 +38,11 @@ module cps_rx_checker
 
     // EVENTS
     input logic      event_valid,
-    input err_kind_e event_kind
+    input err_kind_e event_kind,
+
+    // CONTAINMENT at the last stage
+    input logic contain_sop,  // a TLP starts while the port is contained
+    input logic silent_beat   // a beat of such a TLP
 );
 
   // START-UP
@@ -208,5 +212,13 @@ module cps_rx_checker
   a_event_kind :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       event_valid |-> event_kind inside {EV_MALFORMED, EV_UR, EV_RX_OVERFLOW, EV_POISONED, EV_UNEXP_CPL});
+
+  // CONTAINMENT
+  // A TLP that starts while its port is contained writes nothing and logs nothing.
+  a_contained_no_write :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) silent_beat |=> !wr_valid && !end_valid && !event_valid);
+
+  a_contained_silent :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) contain_sop |-> silent_beat);
 
 endmodule

@@ -49,5 +49,12 @@ bind cps_tx cps_tx_checker #(
     .head_abort    (head.aborted),
     .drop_q        (drop_q),
     .next_nullify  (next_beat.nullify),
-    .rec_orphan    (rec_orphan)
+    .rec_orphan    (rec_orphan),
+    .report_err    (report_err),
+    .event_valid   (event_valid),
+    .event_ack     (event_ack),
+    .contain       (contain),
+    .inject_fresh  (inject.fresh),
+    .inject_fire   (inject_fire),
+    .inject_made   (inject_made)
 );

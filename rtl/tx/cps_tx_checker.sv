@@ -59,7 +59,16 @@ module cps_tx_checker
     input logic head_abort,
     input logic drop_q,
     input logic next_nullify,
-    input logic rec_orphan
+    input logic rec_orphan,
+
+    // ERROR REPORT AND INJECTION
+    input logic                 report_err,
+    input logic                 event_valid,
+    input logic                 event_ack,
+    input logic [NUM_PORTS-1:0] contain,
+    input logic                 inject_fresh,
+    input logic                 inject_fire,
+    input logic                 inject_made
 );
 
   // Every assertion waits until a reset has been seen, since nothing here starts from a known state
@@ -269,5 +278,38 @@ module cps_tx_checker
 
   c_ur :
   cover property (@(posedge clk) disable iff (!reset_seen || !rst_n) ur_req.valid && ur_req.ready);
+
+  // ERROR REPORT
+  // An error found while the last report waits holds its beat in the buffer, so no report is lost.
+  a_report_stall :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) report_err && event_valid |-> !pop);
+
+  a_report_held :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) event_valid && !event_ack |=> event_valid);
+
+  a_contain_one :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $onehot0(contain));
+
+  a_contain_after_header :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) |contain |-> $past(pop && head_sop && hdr_err));
+
+  // INJECTION
+  logic fired_this_arming;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fired_this_arming <= 1'b0;
+    end else if (inject_fire) begin
+      fired_this_arming <= 1'b1;
+    end else if (inject_fresh) begin
+      fired_this_arming <= 1'b0;
+    end
+  end
+
+  a_inject_once :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) inject_fire |-> !fired_this_arming || inject_fresh);
+
+  a_inject_made :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) inject_fire |=> inject_made);
 
 endmodule

@@ -13,5 +13,14 @@ bind cps_xbar cps_xbar_checker #(
     .acc_win  (acc_win),
     .gnt_acc  (gnt_acc),
     .beat_room(beat_room),
-    .tlp_room (tlp_room)
+    .tlp_room (tlp_room),
+    .inject_armed(inject.armed),
+    .inject_fresh(inject.fresh),
+    .inject_hop(inject.hop),
+    .inject_fire(inject_fire),
+    .inject_made(inject_made),
+    .out_made (out_made),
+    .in_made  (in_made),
+    .tx_event_valid(tx_event_valid),
+    .tx_event_ack(tx_event_ack)
 );

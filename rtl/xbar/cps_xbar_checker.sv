@@ -19,7 +19,18 @@ module cps_xbar_checker
     input logic [NUM_EGRESS-1:0] gnt_acc,
 
     input logic [BEAT_ROOM_W-1:0] beat_room[NUM_PORTS],
-    input logic [ TLP_ROOM_W-1:0] tlp_room [NUM_PORTS]
+    input logic [ TLP_ROOM_W-1:0] tlp_room [NUM_PORTS],
+
+    // PARITY SAFETY
+    input logic                          inject_armed,
+    input logic                          inject_fresh,
+    input hop_e                          inject_hop,
+    input logic        [NUM_STREAMS-1:0] inject_fire,
+    input logic                          inject_made,
+    input logic        [ NUM_EGRESS-1:0] out_made,
+    input logic                          in_made,
+    input logic        [  NUM_PORTS-1:0] tx_event_valid,
+    input logic        [  NUM_PORTS-1:0] tx_event_ack
 );
 
   // Every assertion waits until a reset has been seen, since nothing here starts from a known state
@@ -197,5 +208,41 @@ module cps_xbar_checker
 
   a_event_kind :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) err_event.valid |-> err_event.kind == EV_INTERNAL);
+
+  // INJECTION
+  // Once an arming has been made, nothing here makes another until the next arming.
+  logic made_this_arming;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || inject_fresh) begin
+      made_this_arming <= 1'b0;
+    end else if (inject_made) begin
+      made_this_arming <= 1'b1;
+    end
+  end
+
+  a_inject_one_stream :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $onehot0(inject_fire));
+
+  a_inject_armed :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      |inject_fire |-> inject_armed && inject_hop == HOP_XBAR_IN);
+
+  a_inject_one_hop :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) $onehot0({in_made, out_made}));
+
+  a_inject_once :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+      inject_made && !inject_fresh |-> !made_this_arming);
+
+  // Egress port reports are merged, never dropped
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_tx_event
+    a_tx_event_held :
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+        tx_event_valid[port] && !tx_event_ack[port] |=> tx_event_valid[port]);
+
+    a_tx_event_ack :
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) tx_event_ack[port] |-> tx_event_valid[port]);
+  end
 
 endmodule
