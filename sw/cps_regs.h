@@ -167,6 +167,36 @@
 #define CPS_SCHED_INT_STATUS 0x194u
 #define CPS_SCHED_INT_ENABLE 0x198u
 
+/* CONTAINMENT, PARITY ERROR INJECTION AND COUNTERS, function 0 only, APB writes only */
+#define CPS_CONTAIN 0x1A0u
+#define CPS_CONTAIN_PORT(port) (1u << (unsigned)(port))
+#define CPS_INJECT 0x1A4u
+#define CPS_INJECT_HOP_SHIFT 0u
+#define CPS_INJECT_HOP_MASK 0x3u
+#define CPS_INJECT_HOP_XBAR_IN 0u
+#define CPS_INJECT_HOP_XBAR_OUT 1u
+#define CPS_INJECT_HOP_EGRESS 2u
+#define CPS_INJECT_HOP_NONE 3u
+#define CPS_INJECT_KIND_SHIFT 2u
+#define CPS_INJECT_KIND_MASK 0x3u
+#define CPS_INJECT_KIND_HEADER 0u
+#define CPS_INJECT_KIND_PAYLOAD_FIRST 1u
+#define CPS_INJECT_KIND_PAYLOAD_LATER 2u
+#define CPS_INJECT_KIND_NONE 3u
+#define CPS_INJECT_PORT_SHIFT 4u
+#define CPS_INJECT_PORT_MASK 0x7u
+#define CPS_INJECT_ARM (1u << 8)
+#define CPS_INJECT_VALUE(hop, kind, port)                                                        \
+  ((((unsigned)(hop) & CPS_INJECT_HOP_MASK) << CPS_INJECT_HOP_SHIFT) |                            \
+   (((unsigned)(kind) & CPS_INJECT_KIND_MASK) << CPS_INJECT_KIND_SHIFT) |                         \
+   (((unsigned)(port) & CPS_INJECT_PORT_MASK) << CPS_INJECT_PORT_SHIFT) | CPS_INJECT_ARM)
+#define CPS_PARITY_COUNT_XBAR_IN 0x1A8u
+#define CPS_PARITY_COUNT_XBAR_OUT 0x1ACu
+#define CPS_PARITY_COUNT_EGRESS 0x1B0u
+#define CPS_PARITY_COUNT_HEADER_SHIFT 0u
+#define CPS_PARITY_COUNT_PAYLOAD_SHIFT 16u
+#define CPS_PARITY_COUNT_MASK 0xFFFFu
+
 /* LINK POWER MANAGEMENT, function 0 only */
 #define CPS_PM_VSEC_HDR 0x200u
 #define CPS_PM_VSEC_ID 0x204u
