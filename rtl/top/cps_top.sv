@@ -168,12 +168,12 @@ module cps_top
   // CONTAINMENT, INJECTION AND PARITY ERROR COUNTS
   // A contained port's receive path discards what it receives, and its TLPs already in an
   // egress buffer are dropped there, or nullified once started, as those of a port whose link
-  // went down.
+  // went down. The local sink reads the crossbar's output register, whose check has already
+  // turned a header error into an abort and contained the port, so the sink adds no source.
   logic        [       NUM_PORTS-1:0]                 contained;
   logic        [       NUM_PORTS-1:0]                 contain_set;
   logic        [       NUM_PORTS-1:0]                 xbar_contain;
   logic        [       NUM_PORTS-1:0][ NUM_PORTS-1:0] tx_contain;
-  logic        [       NUM_PORTS-1:0]                 local_contain;
   inject_cmd_t                                        cfg_inject;
   inject_cmd_t                                        inject_cmd;
   logic                                               xbar_made;
@@ -429,30 +429,10 @@ module cps_top
       .inject_made_tag(xbar_made_tag)
   );
 
-  // LOCAL SINK HEADER CHECK
-  // The local sink discards a TLP in parity error itself. Its header errors contain the port
-  // that sent the TLP, here, as those found by the crossbar and the egress ports do.
-  parity_verdict_t local_verdict;
-  logic            unused_local_verdict;
-
-  assign local_verdict = parity_verdict(
-      egress[LOCAL_PORT].abort,
-      egress[LOCAL_PORT].beat.sop,
-      egress[LOCAL_PORT].desc_par != ^egress[LOCAL_PORT].desc,
-      lane_errors(egress[LOCAL_PORT].beat.data, egress[LOCAL_PORT].beat.par, egress[LOCAL_PORT].beat.dwen),
-      header_lanes(egress[LOCAL_PORT].desc.hdr4)
-  );
-  assign unused_local_verdict = local_verdict.pay0 ^ local_verdict.late;
-
-  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_local_contain
-    assign local_contain[port] = egress[LOCAL_PORT].valid && egress[LOCAL_PORT].ready && local_verdict.hdr
-        && egress[LOCAL_PORT].src == PORT_W'(port);
-  end
-
   logic [NUM_PORTS-1:0] contain_next;
 
   always_comb begin
-    contain_next = xbar_contain | local_contain;
+    contain_next = xbar_contain;
     for (int port = 0; port < NUM_PORTS; port++) begin
       contain_next |= tx_contain[port];
     end
