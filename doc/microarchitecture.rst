@@ -90,6 +90,14 @@ stored, the descriptor with the sop beat, and an end event with its status.
   advertised values of ``cps_pkg`` when the slice leaves reset and advance by
   the returns of ``cps_ingress_if.ret_*`` and of its own discards.
 - Error events with the header go to ``cps_cfg`` on ``cps_event_if``.
+- Containment. ``contained`` comes from CONTAIN in ``cps_cfg_vendor``
+  through ``cps_top`` and is sampled at the sop in route stage 2. A TLP that
+  starts while it is high is discarded whole, with its credits returned as
+  for any discard and no event, even for a malformed TLP or a Receiver
+  Overflow. A release is seen by a sop in route stage 2 one cycle after the
+  APB write, well inside the 4 cycles after ``pready`` that the
+  specification allows, because the sop is there three cycles after it was
+  at the pins.
 
 Buffer: cps_buf
 ---------------
@@ -301,6 +309,30 @@ and its egress only for the TLP's beats at fabric rate.
   sop beat leaves ends the TLP as a single abort beat; a payload error in beat
   0 poisons the TLP (``desc.ep`` set, descriptor parity updated); a later
   error ends the TLP with ``abort``. Errors are reported on ``cps_event_if``.
+- Error reports. Each egress has one report register for its mux stage and
+  one for its output register, and each egress port has one of its own
+  (``tx_event_*``). ``cps_xbar_event`` takes one of them a cycle round robin
+  onto ``cps_event_if``. A stage that finds an error while its report
+  register is still full holds its beat, so no report is lost.
+- Containment. A header error found at the mux stage contains the port of
+  the egress queue's front entry, and one found at the output register the
+  port registered with the beat (``egr.src``). Both come from the grant, never
+  from the descriptor. ``contain`` is a registered pulse per port. The local
+  source is never contained.
+- Counters. Each stage sends a registered pulse per egress for every TLP it
+  finds in error (``found_hdr`` and ``found_pay``, first index
+  ``HOP_XBAR_IN`` or ``HOP_XBAR_OUT``). A TLP counts once: as a header error
+  when its sop beat has one, otherwise once as a payload error, so a later
+  error after a poisoned beat 0 at the same stage adds no count.
+- Injection. The command comes from ``cps_cfg_vendor`` through one register
+  in ``cps_top``. At the input the stream's beat is changed as it enters the
+  input register, where the mux stage check finds it, and the two VC streams
+  of the named port compete with VC0 first. At the output the beat is changed
+  on its way into the output register, past the mux stage check, and only a
+  TLP that the mux stage passes whole can take it. The descriptor parity bit
+  is inverted for a header injection, the parity of lane ``BEAT_DW - 1`` of
+  the sop beat for a first-beat payload injection, and lane 0's parity of
+  the second beat for a later one, which is chosen at the sop.
 
 The matching cannot deadlock. Every stream and every egress serve their TLPs
 in accept order, and an egress grants only with buffer room reserved for the
@@ -363,6 +395,21 @@ records in ``cps_tx``      one per buffered TLP      ``EGRESS_BUFFER_TLPS`` (16)
   buffer. So no TLP in flight from a port that went down leaves as good data
   later than the beat in the output register. A Secondary Bus Reset alone does
   not do this, because the TLPs it leaves in the buffer are whole.
+- Containment. ``src_down`` is ``ingress_down`` or CONTAIN, so the TLPs of a
+  contained port are dropped or nullified here as those of a down link, with
+  credits given back from their records. A header error at the last hop
+  contains the port in the TLP's record (``contain``, a registered pulse).
+- Error reports. Every error found by the last-hop check is reported through
+  the crossbar's merge (``event_*``), with the header as the buffer holds it.
+  A beat whose check finds an error waits in the buffer while the last report
+  has not been taken. A TLP counts once in ``found_hdr`` or ``found_pay`` as at
+  the crossbar.
+- Injection. The named egress port changes the head beat between the buffer
+  and the last-hop check. Only a TLP that will be sent can take it, one that
+  is not aborted, orphaned or sunk, so an injection waits while every TLP is
+  dropped or sunk. A header injection inverts the stored descriptor check
+  result, which stands for the descriptor parity here. The decision is shown
+  for as long as the sop waits at the head and is made when it is popped.
 - Give-back. A dropped or nullified TLP gives back the credits in its record,
   never the ones its header claims. A link going down clears the charged bit
   of every record, so no give-back crosses a link-up.
@@ -393,7 +440,8 @@ port                    width        meaning
 
 ``cps_top`` carries ``idle`` and ``backlog_dw`` on ``egress_idle`` and
 ``egress_backlog_dw``, the room on ``egress_beat_room`` and
-``egress_tlp_room`` to the crossbar, and ``src_down`` from ``ingress_down``.
+``egress_tlp_room`` to the crossbar, and ``src_down`` from ``ingress_down``
+and CONTAIN.
 
 RAM contents
 ------------
@@ -526,6 +574,27 @@ register port, the local sink and the local source.
 - Routing registers are copied to ``cps_route_if`` through one register
   stage. The completion of a configuration write leaves the local source
   only after the new value is in ``cps_route_if``.
+
+Safety registers
+~~~~~~~~~~~~~~~~
+
+``cps_cfg_vendor`` holds CONTAIN, the injection register and the parity
+error counters, all reset by ``rst_n`` only. The units' pulses reach it
+through one register in ``cps_top``.
+
+- CONTAIN takes the OR of the containment pulses of the crossbar and the
+  egress ports. A port contained in the cycle of its APB release stays
+  contained.
+- The injection command carries ``armed``, a ``fresh`` pulse and a ``tag``
+  that flips with every write that leaves an injection armed. The hop that
+  makes the injection reports it with the tag it saw, and only a report with
+  the current tag clears INJECT_ARM, so a report of a replaced arming clears
+  nothing. Each hop keeps a spent flag, set when it makes an injection and
+  cleared by ``fresh``, which keeps it to one injection while INJECT_ARM
+  takes the three cycles to clear.
+- The counters add the pulses of one cycle (one per egress) in a first
+  register and count them into the 16-bit saturating counters in the next. A
+  clear in the cycle of an addition counts that addition from zero.
 
 Link-down flush
 ---------------
