@@ -90,7 +90,9 @@ module cps_xbar
 
   // INJECTION AT THE INPUT
   logic [NUM_STREAMS-1:0] inject_want;
+  logic [NUM_STREAMS-1:0] inject_take;
   logic [NUM_STREAMS-1:0] inject_candidate;
+  logic [NUM_STREAMS-1:0] inject_select;  // changes the beat, which counts only if it enters
   logic [NUM_STREAMS-1:0] inject_fire;
   logic inject_in_ready;
   logic inject_in_spent;
@@ -167,21 +169,24 @@ module cps_xbar
         .in_cut      (in_cut[stream]),
         .inject_kind (inject.kind),
         .inject_want (inject_want[stream]),
-        .inject_fire (inject_fire[stream])
+        .inject_take (inject_take[stream]),
+        .inject_fire (inject_select[stream])
     );
 
-    // Either VC stream of the named port can take the injection, VC0 first when both can.
-    // The field is three bits wide, so the local source is named only in the small build.
+    // Either VC stream of the named port can take the injection, VC0 first when both enter at
+    // once. The field is three bits wide, so the local source is named only in the small build.
     localparam bit Nameable = stream / NUM_VC < 8;
 
     assign inject_candidate[stream] = Nameable && inject_in_ready && inject_want[stream]
         && inject.port == 3'(stream / NUM_VC);
 
     if (stream % NUM_VC == 0) begin : g_first_vc
-      assign inject_fire[stream] = inject_candidate[stream];
+      assign inject_select[stream] = inject_candidate[stream];
     end else begin : g_second_vc
-      assign inject_fire[stream] = inject_candidate[stream] && !inject_candidate[stream-1];
+      assign inject_select[stream] = inject_candidate[stream] && !(inject_candidate[stream-1] && inject_take[stream-1]);
     end
+
+    assign inject_fire[stream] = inject_select[stream] && inject_take[stream];
   end
 
   assign inject_in_ready = inject.armed && inject.hop == HOP_XBAR_IN && !inject_in_spent;

@@ -136,6 +136,7 @@ module cps_xbar_egress
   logic                         inject_ready;  // armed for this output and not yet made here
   logic                         inject_spent;
   logic                         inject_fit;
+  logic                         inject_select;  // changes the beat, which counts only if it moves
   logic                         inject_here;
   logic                         inject_late;  // the TLP's next beat gets its lane 0 parity inverted
 
@@ -279,13 +280,13 @@ module cps_xbar_egress
       next_desc.ep  = 1'b1;
       next_desc_par = sel_desc_par ^ !sel_desc.ep;
     end
-    if (inject_here && inject.kind == INJECT_HDR) begin
+    if (inject_select && inject.kind == INJECT_HDR) begin
       next_desc_par = !next_desc_par;
     end
-    if (inject_here && inject.kind == INJECT_PAY0) begin
+    if (inject_select && inject.kind == INJECT_PAY0) begin
       next_beat.par[HIGH_LANE] = !next_beat.par[HIGH_LANE];
     end
-    if (take && inject_late && !sel_beat.sop && !sel_abort) begin
+    if (inject_late && !sel_beat.sop && !sel_abort) begin
       next_beat.par[0] = !next_beat.par[0];
     end
   end
@@ -304,8 +305,9 @@ module cps_xbar_egress
 
   assign inject_ready = IS_PORT && inject.armed && inject.hop == HOP_XBAR_OUT && inject.port == 3'(EGRESS)
       && !inject_spent;
-  assign inject_here = inject_ready && take && sel_beat.sop && !sel_abort && !sel_hdr_err && !sel_late_err
-      && inject_fit;
+  assign inject_select = inject_ready && sel_valid && !front_dead && sel_beat.sop && !sel_abort && !sel_hdr_err
+      && !sel_late_err && inject_fit;
+  assign inject_here = inject_select && take;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -39,8 +39,9 @@ module cps_xbar_stream
 
     // PARITY ERROR INJECTION
     input  inject_kind_e inject_kind,
-    output logic         inject_want,  // a sop beat enters that can take the injection
-    input  logic         inject_fire   // it takes it
+    output logic         inject_want,  // the offered sop beat can take the injection
+    output logic         inject_take,  // and it enters
+    input  logic         inject_fire   // it takes it if it enters
 );
 
   localparam int HIGH_LANE = BEAT_DW - 1;
@@ -234,7 +235,8 @@ module cps_xbar_stream
     endcase
   end
 
-  assign inject_want = take && strm.beat.sop && !strm.abort && inject_fit;
+  assign inject_want = strm.valid && strm.beat.sop && !strm.abort && inject_fit;
+  assign inject_take = take;
 
   always_ff @(posedge clk) begin
     if (!rst_n || !src_rst_n) begin
