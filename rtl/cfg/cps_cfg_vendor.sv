@@ -18,13 +18,13 @@ module cps_cfg_vendor
     input logic corr_set,
 
     // CONTAINMENT, INJECTION AND PARITY ERROR COUNTS
-    input  logic        [ NUM_PORTS-1:0]                 contain_set,
-    output logic        [ NUM_PORTS-1:0]                 contained,
-    output inject_cmd_t                                  inject,
-    input  logic                                         inject_made,
-    input  logic                                         inject_made_tag,
-    input  logic        [  NUM_HOPS-1:0][NUM_EGRESS-1:0] found_hdr,
-    input  logic        [  NUM_HOPS-1:0][NUM_EGRESS-1:0] found_pay,
+    input  logic        [NUM_PORTS-1:0]                 contain_set,
+    output logic        [NUM_PORTS-1:0]                 contained,
+    output inject_cmd_t                                 inject,
+    input  logic                                        inject_made,
+    input  logic                                        inject_made_tag,
+    input  logic        [ NUM_HOPS-1:0][NUM_EGRESS-1:0] found_hdr,
+    input  logic        [ NUM_HOPS-1:0][NUM_EGRESS-1:0] found_pay,
 
     // CONTROLS AND INTERRUPT
     output logic [   NUM_TC-1:0] tc_vc1,
@@ -48,38 +48,38 @@ module cps_cfg_vendor
   localparam int FOUND_W = $clog2(NUM_EGRESS + 1);
 
   // REGISTERS
-  logic [         NUM_TC-1:0] tc_vc1_q;
-  logic [         NUM_TC-1:0] tc_en_q;
-  logic [      NUM_PORTS-1:0] vc1_en_q;
-  logic [NUM_SAFETY_BITS-1:0] safety_status_q;
-  logic [NUM_SAFETY_BITS-1:0] int_enable_q;
-  logic                       irq_q;
+  logic        [         NUM_TC-1:0]              tc_vc1_q;
+  logic        [         NUM_TC-1:0]              tc_en_q;
+  logic        [      NUM_PORTS-1:0]              vc1_en_q;
+  logic        [NUM_SAFETY_BITS-1:0]              safety_status_q;
+  logic        [NUM_SAFETY_BITS-1:0]              int_enable_q;
+  logic                                           irq_q;
 
-  logic [              NUM_PORTS-1:0] contain_q;
-  inject_cmd_t                        inject_q;
-  logic [NUM_HOPS-1:0][COUNT_W-1:0] hdr_count_q;
-  logic [NUM_HOPS-1:0][COUNT_W-1:0] pay_count_q;
+  logic        [      NUM_PORTS-1:0]              contain_q;
+  inject_cmd_t                                    inject_q;
+  logic        [       NUM_HOPS-1:0][COUNT_W-1:0] hdr_count_q;
+  logic        [       NUM_HOPS-1:0][COUNT_W-1:0] pay_count_q;
 
   // READ
-  logic                       sel;
-  logic [               31:0] vendor_rdata;
+  logic                                           sel;
+  logic        [               31:0]              vendor_rdata;
 
   assign sel = acc_valid && (acc.func == '0) && (acc.addr >= REG_VSEC_HDR) && (acc.addr <= REG_VSEC_LAST);
 
   always_comb begin
     case (acc.addr)
-      REG_VSEC_HDR:      vendor_rdata = 32'h2001_000B;
-      REG_VSEC_ID:       vendor_rdata = {VSEC_LENGTH, 4'h0, 16'h0001};
-      REG_VC_MAP:        vendor_rdata = {16'h0000, tc_en_q, tc_vc1_q};
-      REG_VC1_ENABLE:    vendor_rdata = 32'(vc1_en_q);
+      REG_VSEC_HDR: vendor_rdata = 32'h2001_000B;
+      REG_VSEC_ID: vendor_rdata = {VSEC_LENGTH, 4'h0, 16'h0001};
+      REG_VC_MAP: vendor_rdata = {16'h0000, tc_en_q, tc_vc1_q};
+      REG_VC1_ENABLE: vendor_rdata = 32'(vc1_en_q);
       REG_SAFETY_STATUS: vendor_rdata = 32'(safety_status_q);
-      REG_INT_ENABLE:    vendor_rdata = 32'(int_enable_q);
-      REG_CONTAIN:       vendor_rdata = 32'(contain_q);
-      REG_INJECT:        vendor_rdata = {23'h0, inject_q.armed, 1'b0, inject_q.port, inject_q.kind, inject_q.hop};
-      REG_PARITY_COUNT:  vendor_rdata = {pay_count_q[HOP_XBAR_IN], hdr_count_q[HOP_XBAR_IN]};
+      REG_INT_ENABLE: vendor_rdata = 32'(int_enable_q);
+      REG_CONTAIN: vendor_rdata = 32'(contain_q);
+      REG_INJECT: vendor_rdata = {23'h0, inject_q.armed, 1'b0, inject_q.port, inject_q.kind, inject_q.hop};
+      REG_PARITY_COUNT: vendor_rdata = {pay_count_q[HOP_XBAR_IN], hdr_count_q[HOP_XBAR_IN]};
       REG_PARITY_COUNT + 10'h1: vendor_rdata = {pay_count_q[HOP_XBAR_OUT], hdr_count_q[HOP_XBAR_OUT]};
       REG_PARITY_COUNT + 10'h2: vendor_rdata = {pay_count_q[HOP_EGRESS], hdr_count_q[HOP_EGRESS]};
-      default:           vendor_rdata = '0;
+      default: vendor_rdata = '0;
     endcase
   end
 
@@ -178,11 +178,11 @@ module cps_cfg_vendor
   // INJECTION
   // Every write that leaves an injection armed counts as a new arming, so a report
   // of one made before the write, whose tag is the old one, leaves it armed.
-  logic         inject_write;
-  hop_e         write_hop;
-  inject_kind_e write_kind;
-  logic [2:0]   write_port;
-  logic         write_arm;
+  logic               inject_write;
+  hop_e               write_hop;
+  inject_kind_e       write_kind;
+  logic         [2:0] write_port;
+  logic               write_arm;
 
   assign inject_write = wr_apb && acc.addr == REG_INJECT;
   assign write_hop = acc.strb[0] ? hop_e'(acc.wdata[1:0]) : inject_q.hop;

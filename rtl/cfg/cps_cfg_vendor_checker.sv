@@ -7,19 +7,19 @@ module cps_cfg_vendor_checker
     input logic clk,
     input logic rst_n,
 
-    input logic        [NUM_PORTS-1:0]              contain_q,
-    input logic        [NUM_PORTS-1:0]              contain_set,
-    input logic        [NUM_PORTS-1:0]              contain_clear,
-    input logic                                     inject_armed,
-    input logic                                     inject_tag,
-    input hop_e                                     inject_hop,
-    input inject_kind_e                             inject_kind,
-    input logic                                     inject_write,
-    input logic                                     inject_made,
-    input logic                                     inject_made_tag,
-    input logic        [ NUM_HOPS-1:0]              count_clear,
-    input logic        [ NUM_HOPS-1:0][COUNT_W-1:0] hdr_count_q,
-    input logic        [ NUM_HOPS-1:0][COUNT_W-1:0] pay_count_q
+    input logic         [NUM_PORTS-1:0]              contain_q,
+    input logic         [NUM_PORTS-1:0]              contain_set,
+    input logic         [NUM_PORTS-1:0]              contain_clear,
+    input logic                                      inject_armed,
+    input logic                                      inject_tag,
+    input hop_e                                      inject_hop,
+    input inject_kind_e                              inject_kind,
+    input logic                                      inject_write,
+    input logic                                      inject_made,
+    input logic                                      inject_made_tag,
+    input logic         [ NUM_HOPS-1:0]              count_clear,
+    input logic         [ NUM_HOPS-1:0][COUNT_W-1:0] hdr_count_q,
+    input logic         [ NUM_HOPS-1:0][COUNT_W-1:0] pay_count_q
 );
 
   // Every assertion waits until a reset has been seen, since nothing here starts from a known state
@@ -74,12 +74,14 @@ module cps_cfg_vendor_checker
   // A counter only grows, and stays at its top, unless its register is written.
   for (genvar hop = 0; hop < NUM_HOPS; hop++) begin : g_hop
     a_header_count_grows :
-    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
-        !count_clear[hop] |=> hdr_count_q[hop] >= $past(hdr_count_q[hop]));
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !count_clear[hop] |=> hdr_count_q[hop] >= $past(
+        hdr_count_q[hop]
+    ));
 
     a_payload_count_grows :
-    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
-        !count_clear[hop] |=> pay_count_q[hop] >= $past(pay_count_q[hop]));
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) !count_clear[hop] |=> pay_count_q[hop] >= $past(
+        pay_count_q[hop]
+    ));
 
     a_header_count_stops :
     assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)

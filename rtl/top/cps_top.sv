@@ -170,27 +170,27 @@ module cps_top
   // egress buffer are dropped there, or nullified once started, as those of a port whose link
   // went down. The local sink reads the crossbar's output register, whose check has already
   // turned a header error into an abort and contained the port, so the sink adds no source.
-  logic        [       NUM_PORTS-1:0]                 contained;
-  logic        [       NUM_PORTS-1:0]                 contain_set;
-  logic        [       NUM_PORTS-1:0]                 xbar_contain;
-  logic        [       NUM_PORTS-1:0][ NUM_PORTS-1:0] tx_contain;
-  inject_cmd_t                                        cfg_inject;
-  inject_cmd_t                                        inject_cmd;
-  logic                                               xbar_made;
-  logic                                               xbar_made_tag;
-  logic        [       NUM_PORTS-1:0]                 tx_made;
-  logic        [       NUM_PORTS-1:0]                 tx_made_tag;
-  logic                                               inject_made;
-  logic                                               inject_made_tag;
-  logic        [                 1:0][NUM_EGRESS-1:0] xbar_found_hdr;
-  logic        [                 1:0][NUM_EGRESS-1:0] xbar_found_pay;
-  logic        [       NUM_PORTS-1:0]                 tx_found_hdr;
-  logic        [       NUM_PORTS-1:0]                 tx_found_pay;
-  logic        [        NUM_HOPS-1:0][NUM_EGRESS-1:0] found_hdr;
-  logic        [        NUM_HOPS-1:0][NUM_EGRESS-1:0] found_pay;
-  logic        [       NUM_PORTS-1:0]                 tx_event_valid;
-  logic        [       NUM_PORTS-1:0][         127:0] tx_event_hdr;
-  logic        [       NUM_PORTS-1:0]                 tx_event_ack;
+  logic        [NUM_PORTS-1:0]                 contained;
+  logic        [NUM_PORTS-1:0]                 contain_set;
+  logic        [NUM_PORTS-1:0]                 xbar_contain;
+  logic        [NUM_PORTS-1:0][ NUM_PORTS-1:0] tx_contain;
+  inject_cmd_t                                 cfg_inject;
+  inject_cmd_t                                 inject_cmd;
+  logic                                        xbar_made;
+  logic                                        xbar_made_tag;
+  logic        [NUM_PORTS-1:0]                 tx_made;
+  logic        [NUM_PORTS-1:0]                 tx_made_tag;
+  logic                                        inject_made;
+  logic                                        inject_made_tag;
+  logic        [          1:0][NUM_EGRESS-1:0] xbar_found_hdr;
+  logic        [          1:0][NUM_EGRESS-1:0] xbar_found_pay;
+  logic        [NUM_PORTS-1:0]                 tx_found_hdr;
+  logic        [NUM_PORTS-1:0]                 tx_found_pay;
+  logic        [ NUM_HOPS-1:0][NUM_EGRESS-1:0] found_hdr;
+  logic        [ NUM_HOPS-1:0][NUM_EGRESS-1:0] found_pay;
+  logic        [NUM_PORTS-1:0]                 tx_event_valid;
+  logic        [NUM_PORTS-1:0][         127:0] tx_event_hdr;
+  logic        [NUM_PORTS-1:0]                 tx_event_ack;
 
   // SLICE CLOCKS
   logic [   NUM_PORTS-1:0] rx_clock_en;
@@ -207,27 +207,27 @@ module cps_top
     cps_rx #(
         .PORT(port)
     ) u_rx (
-        .clk        (rx_clk[port]),
-        .rst_n      (slice_rst_n[port]),
-        .rx_valid   (rx_valid[port]),
-        .rx_ready   (rx_ready[port]),
-        .rx_data    (rx_data[port]),
-        .rx_sop     (rx_sop[port]),
-        .rx_eop     (rx_eop[port]),
-        .rx_dwen    (rx_dwen[port]),
-        .rx_nullify (rx_nullify[port]),
-        .fc_valid   (rx_fc_valid[port]),
-        .fc_ph      (rx_fc_ph[port]),
-        .fc_pd      (rx_fc_pd[port]),
-        .fc_nph     (rx_fc_nph[port]),
-        .fc_npd     (rx_fc_npd[port]),
-        .fc_cplh    (rx_fc_cplh[port]),
-        .fc_cpld    (rx_fc_cpld[port]),
-        .port_up    (port_up),
-        .route      (route),
-        .ing        (ingress[port]),
-        .err_event  (rx_event[port]),
-        .contained  (contained[port])
+        .clk       (rx_clk[port]),
+        .rst_n     (slice_rst_n[port]),
+        .rx_valid  (rx_valid[port]),
+        .rx_ready  (rx_ready[port]),
+        .rx_data   (rx_data[port]),
+        .rx_sop    (rx_sop[port]),
+        .rx_eop    (rx_eop[port]),
+        .rx_dwen   (rx_dwen[port]),
+        .rx_nullify(rx_nullify[port]),
+        .fc_valid  (rx_fc_valid[port]),
+        .fc_ph     (rx_fc_ph[port]),
+        .fc_pd     (rx_fc_pd[port]),
+        .fc_nph    (rx_fc_nph[port]),
+        .fc_npd    (rx_fc_npd[port]),
+        .fc_cplh   (rx_fc_cplh[port]),
+        .fc_cpld   (rx_fc_cpld[port]),
+        .port_up   (port_up),
+        .route     (route),
+        .ing       (ingress[port]),
+        .err_event (rx_event[port]),
+        .contained (contained[port])
     );
 
     cps_buf #(
@@ -256,40 +256,40 @@ module cps_top
     cps_tx #(
         .PORT(port)
     ) u_tx (
-        .clk        (clk),
-        .rst_n      (pcie_rst_n),
-        .link_up    (port_up[port]),
-        .src_down   (ingress_down | contained),
-        .idle       (egress_idle[port]),
-        .backlog_dw (egress_backlog_dw[port]),
-        .beat_room  (egress_beat_room[port]),
-        .tlp_room   (egress_tlp_room[port]),
-        .route      (route),
-        .egr        (egress[port]),
-        .crd        (credit[port]),
-        .ur_req     (ur_request[port]),
-        .tx_valid   (tx_valid[port]),
-        .tx_ready   (tx_ready[port]),
-        .tx_data    (tx_data[port]),
-        .tx_sop     (tx_sop[port]),
-        .tx_eop     (tx_eop[port]),
-        .tx_dwen    (tx_dwen[port]),
-        .tx_nullify (tx_nullify[port]),
-        .fc_ph      (tx_fc_ph[port]),
-        .fc_pd      (tx_fc_pd[port]),
-        .fc_nph     (tx_fc_nph[port]),
-        .fc_npd     (tx_fc_npd[port]),
-        .fc_cplh    (tx_fc_cplh[port]),
-        .fc_cpld    (tx_fc_cpld[port]),
-        .fc_inf     (tx_fc_inf[port]),
-        .event_valid(tx_event_valid[port]),
-        .event_hdr  (tx_event_hdr[port]),
-        .event_ack  (tx_event_ack[port]),
-        .contain    (tx_contain[port]),
-        .found_hdr  (tx_found_hdr[port]),
-        .found_pay  (tx_found_pay[port]),
-        .inject     (inject_cmd),
-        .inject_made(tx_made[port]),
+        .clk            (clk),
+        .rst_n          (pcie_rst_n),
+        .link_up        (port_up[port]),
+        .src_down       (ingress_down | contained),
+        .idle           (egress_idle[port]),
+        .backlog_dw     (egress_backlog_dw[port]),
+        .beat_room      (egress_beat_room[port]),
+        .tlp_room       (egress_tlp_room[port]),
+        .route          (route),
+        .egr            (egress[port]),
+        .crd            (credit[port]),
+        .ur_req         (ur_request[port]),
+        .tx_valid       (tx_valid[port]),
+        .tx_ready       (tx_ready[port]),
+        .tx_data        (tx_data[port]),
+        .tx_sop         (tx_sop[port]),
+        .tx_eop         (tx_eop[port]),
+        .tx_dwen        (tx_dwen[port]),
+        .tx_nullify     (tx_nullify[port]),
+        .fc_ph          (tx_fc_ph[port]),
+        .fc_pd          (tx_fc_pd[port]),
+        .fc_nph         (tx_fc_nph[port]),
+        .fc_npd         (tx_fc_npd[port]),
+        .fc_cplh        (tx_fc_cplh[port]),
+        .fc_cpld        (tx_fc_cpld[port]),
+        .fc_inf         (tx_fc_inf[port]),
+        .event_valid    (tx_event_valid[port]),
+        .event_hdr      (tx_event_hdr[port]),
+        .event_ack      (tx_event_ack[port]),
+        .contain        (tx_contain[port]),
+        .found_hdr      (tx_found_hdr[port]),
+        .found_pay      (tx_found_pay[port]),
+        .inject         (inject_cmd),
+        .inject_made    (tx_made[port]),
         .inject_made_tag(tx_made_tag[port])
     );
   end
@@ -408,24 +408,24 @@ module cps_top
   assign fabric_rst_n = {pcie_rst_n, slice_rst_n};
 
   cps_xbar u_xbar (
-      .clk          (clk),
-      .rst_n        (pcie_rst_n),
-      .src_rst_n    (fabric_rst_n),
-      .beat_room    (egress_beat_room),
-      .tlp_room     (egress_tlp_room),
-      .gnt          (grant),
-      .acc          (accept),
-      .strm         (stream),
-      .egr          (egress),
-      .err_event    (fabric_event),
-      .tx_event_valid(tx_event_valid),
-      .tx_event_hdr (tx_event_hdr),
-      .tx_event_ack (tx_event_ack),
-      .contain      (xbar_contain),
-      .found_hdr    (xbar_found_hdr),
-      .found_pay    (xbar_found_pay),
-      .inject       (inject_cmd),
-      .inject_made  (xbar_made),
+      .clk            (clk),
+      .rst_n          (pcie_rst_n),
+      .src_rst_n      (fabric_rst_n),
+      .beat_room      (egress_beat_room),
+      .tlp_room       (egress_tlp_room),
+      .gnt            (grant),
+      .acc            (accept),
+      .strm           (stream),
+      .egr            (egress),
+      .err_event      (fabric_event),
+      .tx_event_valid (tx_event_valid),
+      .tx_event_hdr   (tx_event_hdr),
+      .tx_event_ack   (tx_event_ack),
+      .contain        (xbar_contain),
+      .found_hdr      (xbar_found_hdr),
+      .found_pay      (xbar_found_pay),
+      .inject         (inject_cmd),
+      .inject_made    (xbar_made),
       .inject_made_tag(xbar_made_tag)
   );
 
@@ -450,7 +450,7 @@ module cps_top
       found_hdr       <= '0;
       found_pay       <= '0;
     end else begin
-      contain_set <= contain_next;
+      contain_set     <= contain_next;
       inject_cmd      <= cfg_inject;
       inject_made     <= xbar_made || |tx_made;
       inject_made_tag <= xbar_made ? xbar_made_tag : |(tx_made & tx_made_tag);
@@ -465,47 +465,47 @@ module cps_top
   logic                     [31:0] pm_rdata;
 
   cps_cfg u_cfg (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .pcie_rst_n   (pcie_rst_n),
-      .link_state   (link_state),
-      .port_up      (port_up),
-      .sec_bus_reset(sec_bus_reset),
-      .local_queued (local_queued),
-      .psel         (psel),
-      .penable      (penable),
-      .pwrite       (pwrite),
-      .paddr        (paddr),
-      .pwdata       (pwdata),
-      .pstrb        (pstrb),
-      .pprot        (pprot),
-      .prdata       (prdata),
-      .pready       (pready),
-      .pslverr      (pslverr),
-      .irq          (irq),
-      .fault        (fault),
-      .contain_set  (contain_set),
-      .contained    (contained),
-      .inject       (cfg_inject),
-      .inject_made  (inject_made),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .pcie_rst_n     (pcie_rst_n),
+      .link_state     (link_state),
+      .port_up        (port_up),
+      .sec_bus_reset  (sec_bus_reset),
+      .local_queued   (local_queued),
+      .psel           (psel),
+      .penable        (penable),
+      .pwrite         (pwrite),
+      .paddr          (paddr),
+      .pwdata         (pwdata),
+      .pstrb          (pstrb),
+      .pprot          (pprot),
+      .prdata         (prdata),
+      .pready         (pready),
+      .pslverr        (pslverr),
+      .irq            (irq),
+      .fault          (fault),
+      .contain_set    (contain_set),
+      .contained      (contained),
+      .inject         (cfg_inject),
+      .inject_made    (inject_made),
       .inject_made_tag(inject_made_tag),
-      .found_hdr    (found_hdr),
-      .found_pay    (found_pay),
-      .route        (route),
-      .rx_event     (rx_event),
-      .fabric_event (fabric_event),
-      .ur_req       (ur_request),
-      .lsink        (egress[LOCAL_PORT]),
-      .lsink_crd    (credit[LOCAL_PORT]),
-      .lcand        (cand[LOCAL_PORT]),
-      .lacc         (accept[LOCAL_PORT]),
-      .lstrm        (stream[LOCAL_PORT*NUM_VC+:NUM_VC]),
-      .sched_cmd    (sched_cmd),
-      .sched_cfg    (sched_cfg),
-      .sched_report (sched_report),
-      .pm_acc_valid (pm_acc_valid),
-      .pm_acc       (pm_acc),
-      .pm_rdata     (pm_rdata)
+      .found_hdr      (found_hdr),
+      .found_pay      (found_pay),
+      .route          (route),
+      .rx_event       (rx_event),
+      .fabric_event   (fabric_event),
+      .ur_req         (ur_request),
+      .lsink          (egress[LOCAL_PORT]),
+      .lsink_crd      (credit[LOCAL_PORT]),
+      .lcand          (cand[LOCAL_PORT]),
+      .lacc           (accept[LOCAL_PORT]),
+      .lstrm          (stream[LOCAL_PORT*NUM_VC+:NUM_VC]),
+      .sched_cmd      (sched_cmd),
+      .sched_cfg      (sched_cfg),
+      .sched_report   (sched_report),
+      .pm_acc_valid   (pm_acc_valid),
+      .pm_acc         (pm_acc),
+      .pm_rdata       (pm_rdata)
   );
 
   // POWER

@@ -504,7 +504,7 @@ module cps_tx
   // Every error found here is reported to configuration space, and a beat whose report
   // cannot be made yet waits in the buffer as the crossbar's stages do. The header is
   // the one in the buffer, which can itself be the corrupt part.
-  assign report_err = head_valid && (head.beat.sop ? hdr_err || pay0_err : !drop_q && late_err);
+  assign report_err   = head_valid && (head.beat.sop ? hdr_err || pay0_err : !drop_q && late_err);
   assign report_stall = report_err && event_valid;
 
   always_ff @(posedge clk) begin

@@ -22,15 +22,15 @@ module cps_xbar_checker
     input logic [ TLP_ROOM_W-1:0] tlp_room [NUM_PORTS],
 
     // PARITY SAFETY
-    input logic                          inject_armed,
-    input logic                          inject_fresh,
-    input hop_e                          inject_hop,
-    input logic        [NUM_STREAMS-1:0] inject_fire,
-    input logic                          inject_made,
-    input logic        [ NUM_EGRESS-1:0] out_made,
-    input logic                          in_made,
-    input logic        [  NUM_PORTS-1:0] tx_event_valid,
-    input logic        [  NUM_PORTS-1:0] tx_event_ack
+    input logic                   inject_armed,
+    input logic                   inject_fresh,
+    input hop_e                   inject_hop,
+    input logic [NUM_STREAMS-1:0] inject_fire,
+    input logic                   inject_made,
+    input logic [ NUM_EGRESS-1:0] out_made,
+    input logic                   in_made,
+    input logic [  NUM_PORTS-1:0] tx_event_valid,
+    input logic [  NUM_PORTS-1:0] tx_event_ack
 );
 
   // Every assertion waits until a reset has been seen, since nothing here starts from a known state

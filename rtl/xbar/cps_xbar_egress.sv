@@ -74,11 +74,11 @@ module cps_xbar_egress
   logic      [     COUNT_W-1:0] queue_count;
   logic      [     INDEX_W-1:0] head;
   logic      [     INDEX_W-1:0] tail;
-  logic      [      PORT_W-1:0] entry_src                                                [EGQ_DEPTH];
+  logic      [      PORT_W-1:0] entry_src                                                           [EGQ_DEPTH];
   logic      [   EGQ_DEPTH-1:0] entry_vc;
-  cls_e                         entry_cls                                                [EGQ_DEPTH];
-  logic      [      DCRD_W-1:0] entry_dcrd                                               [EGQ_DEPTH];
-  logic      [     BEATS_W-1:0] entry_beats                                              [EGQ_DEPTH];
+  cls_e                         entry_cls                                                           [EGQ_DEPTH];
+  logic      [      DCRD_W-1:0] entry_dcrd                                                          [EGQ_DEPTH];
+  logic      [     BEATS_W-1:0] entry_beats                                                         [EGQ_DEPTH];
   logic      [   EGQ_DEPTH-1:0] entry_orphan;  // its source was reset after the accept
   logic                         push;
   logic                         retire;

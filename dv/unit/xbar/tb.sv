@@ -29,31 +29,31 @@ module tb;
   } fault_e;
 
   typedef struct {
-    int unsigned id;
-    int          src;
-    int          vc;
-    int          egress;
-    cps_desc_t   desc;
-    int          beats;
-    int          abort_at;      // data beats before the buffer's abort beat, or -1
-    fault_e      fault;
-    int          hdr_lane;
-    int          pay0_lane;
-    int          late_beat;
-    int          idle_lane;
-    int          events;        // error reports the TLP must cause
-    bit          accepted;
-    bit          affected;      // its source was reset before it was delivered
-    longint      accept_cycle;
-    int          egr_beats;     // beats sent before an abort at the egress, or -1 when sent whole
-    bit          egr_aborted;   // ended with an abort beat at the egress
-    bit          egr_ep;        // poisoned at the egress
-    longint      egr_end;
-    bit          tx_seen;
-    bit          ur_seen;
-    bit          hop_fault;     // hit by a fault between the crossbar and the egress port
-    bit          request_data;  // a request with data, which ends in a buffer abort more often
-    int          inject_hop;    // hop of a parity injection it took, or -1
+    int unsigned  id;
+    int           src;
+    int           vc;
+    int           egress;
+    cps_desc_t    desc;
+    int           beats;
+    int           abort_at;      // data beats before the buffer's abort beat, or -1
+    fault_e       fault;
+    int           hdr_lane;
+    int           pay0_lane;
+    int           late_beat;
+    int           idle_lane;
+    int           events;        // error reports the TLP must cause
+    bit           accepted;
+    bit           affected;      // its source was reset before it was delivered
+    longint       accept_cycle;
+    int           egr_beats;     // beats sent before an abort at the egress, or -1 when sent whole
+    bit           egr_aborted;   // ended with an abort beat at the egress
+    bit           egr_ep;        // poisoned at the egress
+    longint       egr_end;
+    bit           tx_seen;
+    bit           ur_seen;
+    bit           hop_fault;     // hit by a fault between the crossbar and the egress port
+    bit           request_data;  // a request with data, which ends in a buffer abort more often
+    int           inject_hop;    // hop of a parity injection it took, or -1
     inject_kind_e inject_kind;
   } tlp_t;
 
@@ -231,24 +231,24 @@ module tb;
 
   // DEVICE UNDER TEST
   cps_xbar u_dut (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .src_rst_n(src_rst_n),
-      .beat_room(beat_room),
-      .tlp_room (tlp_room),
-      .gnt      (gnt),
-      .acc      (acc),
-      .strm     (strm),
-      .egr      (egr),
-      .err_event(err_event),
-      .tx_event_valid(tx_event_valid),
-      .tx_event_hdr(tx_event_hdr),
-      .tx_event_ack(tx_event_ack),
-      .contain  (contain),
-      .found_hdr(found_hdr),
-      .found_pay(found_pay),
-      .inject   (inject),
-      .inject_made(inject_made),
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .src_rst_n      (src_rst_n),
+      .beat_room      (beat_room),
+      .tlp_room       (tlp_room),
+      .gnt            (gnt),
+      .acc            (acc),
+      .strm           (strm),
+      .egr            (egr),
+      .err_event      (err_event),
+      .tx_event_valid (tx_event_valid),
+      .tx_event_hdr   (tx_event_hdr),
+      .tx_event_ack   (tx_event_ack),
+      .contain        (contain),
+      .found_hdr      (found_hdr),
+      .found_pay      (found_pay),
+      .inject         (inject),
+      .inject_made    (inject_made),
       .inject_made_tag(inject_made_tag)
   );
 
@@ -318,40 +318,40 @@ module tb;
     cps_tx #(
         .PORT(port)
     ) u_tx (
-        .clk       (clk),
-        .rst_n     (tx_rst_n),
-        .link_up   (link_up[port]),
-        .src_down  (~src_rst_n[NUM_PORTS-1:0]),
-        .idle      (tx_idle[port]),
-        .backlog_dw(tx_backlog_dw[port]),
-        .beat_room (tx_beat_room[port]),
-        .tlp_room  (tx_tlp_room[port]),
-        .route     (route),
-        .egr       (tx_egr[port]),
-        .crd       (credit[port]),
-        .ur_req    (ur_req[port]),
-        .tx_valid  (tx_valid[port]),
-        .tx_ready  (tx_ready[port]),
-        .tx_data   (tx_data[port]),
-        .tx_sop    (tx_sop[port]),
-        .tx_eop    (tx_eop[port]),
-        .tx_dwen   (tx_dwen[port]),
-        .tx_nullify(tx_nullify[port]),
-        .fc_ph     (fc_ph),
-        .fc_pd     (fc_pd),
-        .fc_nph    (fc_nph),
-        .fc_npd    (fc_npd),
-        .fc_cplh   (fc_cplh),
-        .fc_cpld   (fc_cpld),
-        .fc_inf    (fc_inf),
-        .event_valid(tx_event_valid[port]),
-        .event_hdr (tx_event_hdr[port]),
-        .event_ack (tx_event_ack[port]),
-        .contain   (tx_contain[port]),
-        .found_hdr (tx_found_hdr[port]),
-        .found_pay (tx_found_pay[port]),
-        .inject    (inject),
-        .inject_made(tx_made[port]),
+        .clk            (clk),
+        .rst_n          (tx_rst_n),
+        .link_up        (link_up[port]),
+        .src_down       (~src_rst_n[NUM_PORTS-1:0]),
+        .idle           (tx_idle[port]),
+        .backlog_dw     (tx_backlog_dw[port]),
+        .beat_room      (tx_beat_room[port]),
+        .tlp_room       (tx_tlp_room[port]),
+        .route          (route),
+        .egr            (tx_egr[port]),
+        .crd            (credit[port]),
+        .ur_req         (ur_req[port]),
+        .tx_valid       (tx_valid[port]),
+        .tx_ready       (tx_ready[port]),
+        .tx_data        (tx_data[port]),
+        .tx_sop         (tx_sop[port]),
+        .tx_eop         (tx_eop[port]),
+        .tx_dwen        (tx_dwen[port]),
+        .tx_nullify     (tx_nullify[port]),
+        .fc_ph          (fc_ph),
+        .fc_pd          (fc_pd),
+        .fc_nph         (fc_nph),
+        .fc_npd         (fc_npd),
+        .fc_cplh        (fc_cplh),
+        .fc_cpld        (fc_cpld),
+        .fc_inf         (fc_inf),
+        .event_valid    (tx_event_valid[port]),
+        .event_hdr      (tx_event_hdr[port]),
+        .event_ack      (tx_event_ack[port]),
+        .contain        (tx_contain[port]),
+        .found_hdr      (tx_found_hdr[port]),
+        .found_pay      (tx_found_pay[port]),
+        .inject         (inject),
+        .inject_made    (tx_made[port]),
         .inject_made_tag(tx_made_tag[port])
     );
   end
@@ -540,12 +540,12 @@ module tb;
 
   // The armed injection goes to this TLP at this hop
   function automatic void take_injection(int unsigned id, hop_e hop);
-    tlps[id].inject_hop = int'(hop);
+    tlps[id].inject_hop  = int'(hop);
     tlps[id].inject_kind = inject.kind;
     tlps[id].events++;
     inject_pending = 1'b0;
     inject_taken++;
-    want_found[hop][inject.kind == INJECT_HDR ? 0 : 1]++;
+    want_found[hop][inject.kind==INJECT_HDR?0 : 1]++;
     if (inject.kind == INJECT_HDR && tlps[id].src < NUM_PORTS) begin
       want_contain[tlps[id].src]++;
     end
@@ -807,7 +807,9 @@ module tb;
             bit          early_end;
             id = egress_cur[egress];
             if (inject_pending && inject.hop == HOP_XBAR_OUT && int'(inject.port) == egress && egr_beat[egress].sop
-                && egress_idx[egress] == 0 && inject_fits(tlps[id], inject.kind)) begin
+                && egress_idx[egress] == 0 && inject_fits(
+                    tlps[id], inject.kind
+                )) begin
               take_injection(id, HOP_XBAR_OUT);
             end
             tlp = tlps[id];
@@ -1052,7 +1054,9 @@ module tb;
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         if (strm_valid[stream] && strm_ready[stream] && strm_beat[stream].sop && !strm_abort[stream]
             && inject_pending && inject.hop == HOP_XBAR_IN && stream / NUM_VC < 8 && int'(inject.port) == stream / NUM_VC
-            && stream_q[stream].size() != 0 && inject_fits(tlps[stream_q[stream][0]], inject.kind)) begin
+            && stream_q[stream].size() != 0 && inject_fits(
+                tlps[stream_q[stream][0]], inject.kind
+            )) begin
           take_injection(stream_q[stream][0], HOP_XBAR_IN);
         end
       end
@@ -1299,8 +1303,14 @@ module tb;
     for (int hop = 0; hop < 2; hop++) begin
       for (int kind = 0; kind < 2; kind++) begin
         if (seen_found[hop][kind] < least[hop][kind] || seen_found[hop][kind] > most[hop][kind]) begin
-          fail($sformatf("hop %0d found %0d TLPs with %s errors, want %0d to %0d", hop, seen_found[hop][kind],
-                         kind == 0 ? "header" : "payload", least[hop][kind], most[hop][kind]));
+          fail($sformatf(
+               "hop %0d found %0d TLPs with %s errors, want %0d to %0d",
+               hop,
+               seen_found[hop][kind],
+               kind == 0 ? "header" : "payload",
+               least[hop][kind],
+               most[hop][kind]
+               ));
         end
       end
     end
@@ -1317,8 +1327,13 @@ module tb;
       fail($sformatf("%0d faults on the last hop and no report from an egress port", hop_faults));
     end
     if (inject_made_count != inject_taken || inject_taken != inject_armed || stale_made != 0) begin
-      fail($sformatf("%0d injections armed, %0d taken by a TLP, %0d reported made, %0d reports for no arming",
-                     inject_armed, inject_taken, inject_made_count, stale_made));
+      fail($sformatf(
+           "%0d injections armed, %0d taken by a TLP, %0d reported made, %0d reports for no arming",
+           inject_armed,
+           inject_taken,
+           inject_made_count,
+           stale_made
+           ));
     end
   endtask
 
@@ -1475,29 +1490,29 @@ module tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
-    tput           = $test$plusargs("throughput");
-    credits        = tput && $test$plusargs("credits");
-    inject_mode    = !tput;
-    next_down      = longint'(WARMUP);
-    nullified      = 0;
-    dropped_whole  = 0;
-    hop_faults     = 0;
-    sunk           = 0;
-    urs            = 0;
-    grant_permille = 700;
-    valid_permille = tput ? 1000 : 850;
-    ready_permille = 800;
-    fault_permille = tput ? (credits ? 60 : 0) : 120;
-    abort_permille = tput ? (credits ? 20 : 0) : 40;
-    reset_permille = tput ? 0 : 2;
-    inject         = '{armed: 1'b0, fresh: 1'b0, tag: 1'b0, hop: HOP_NONE, kind: INJECT_NONE, port: '0};
-    inject_pending = 1'b0;
-    inject_armed   = 0;
-    inject_taken   = 0;
+    tput              = $test$plusargs("throughput");
+    credits           = tput && $test$plusargs("credits");
+    inject_mode       = !tput;
+    next_down         = longint'(WARMUP);
+    nullified         = 0;
+    dropped_whole     = 0;
+    hop_faults        = 0;
+    sunk              = 0;
+    urs               = 0;
+    grant_permille    = 700;
+    valid_permille    = tput ? 1000 : 850;
+    ready_permille    = 800;
+    fault_permille    = tput ? (credits ? 60 : 0) : 120;
+    abort_permille    = tput ? (credits ? 20 : 0) : 40;
+    reset_permille    = tput ? 0 : 2;
+    inject            = '{armed: 1'b0, fresh: 1'b0, tag: 1'b0, hop: HOP_NONE, kind: INJECT_NONE, port: '0};
+    inject_pending    = 1'b0;
+    inject_armed      = 0;
+    inject_taken      = 0;
     inject_made_count = 0;
-    stale_made     = 0;
-    seen_tx_found  = 0;
-    hop_reports    = 0;
+    stale_made        = 0;
+    seen_tx_found     = 0;
+    hop_reports       = 0;
     for (int hop = 0; hop < 2; hop++) begin
       for (int kind = 0; kind < 2; kind++) begin
         want_found[hop][kind] = 0;
@@ -1508,8 +1523,8 @@ module tb;
       want_contain[port] = 0;
       seen_contain[port] = 0;
     end
-    gen_permille   = 300;
-    rng_state      = 32'h1234_5677 ^ (seed * 32'h9e37_79b9);
+    gen_permille = 300;
+    rng_state    = 32'h1234_5677 ^ (seed * 32'h9e37_79b9);
     if (rng_state == 0) rng_state = 1;
     errors        = 0;
     cycle         = 0;
