@@ -1490,8 +1490,14 @@ module tb;
   initial begin
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("cycles=%d", cycles)) cycles = 20000;
-    tput              = $test$plusargs("throughput");
-    credits           = tput && $test$plusargs("credits");
+    // The credit run's file list sets both modes, since the test list passes no plusargs
+`ifdef CPS_XBAR_CREDITS
+    tput    = 1'b1;
+    credits = 1'b1;
+`else
+    tput    = $test$plusargs("throughput");
+    credits = tput && $test$plusargs("credits");
+`endif
     inject_mode       = !tput;
     next_down         = longint'(WARMUP);
     nullified         = 0;
@@ -1599,8 +1605,8 @@ module tb;
     end
     if (credits) begin
       $display(
-          "xbar: egress ports: %0d nullified on TX, %0d dropped whole, %0d requests sunk, %0d UR requests, %0d faults on the last hop",
-          nullified, dropped_whole, sunk, urs, hop_faults);
+          "xbar: egress ports: %0d nullified on TX, %0d dropped whole, %0d requests sunk, %0d UR requests, %0d faults on the last hop, %0d reported there",
+          nullified, dropped_whole, sunk, urs, hop_faults, hop_reports);
     end
     if (credits && (vc1_tlps == 0 || credit_stalls == 0 || nullified == 0 || urs == 0)) begin
       fail($sformatf(

@@ -1,0 +1,2 @@
++define+CPS_XBAR_CREDITS
+-f dv/unit/xbar/files.f
