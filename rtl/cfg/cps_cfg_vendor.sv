@@ -22,7 +22,7 @@ module cps_cfg_vendor
     output logic        [NUM_PORTS-1:0]                 contained,
     output inject_cmd_t                                 inject,
     input  logic                                        inject_made,
-    input  logic                                        inject_made_tag,
+    input  logic                                        made_tag,
     input  logic        [ NUM_HOPS-1:0][NUM_EGRESS-1:0] found_hdr,
     input  logic        [ NUM_HOPS-1:0][NUM_EGRESS-1:0] found_pay,
 
@@ -43,43 +43,33 @@ module cps_cfg_vendor
   localparam logic [11:0] VSEC_LENGTH = 12'h0C0;
   localparam logic [REG_ADDR_W-1:0] REG_CONTAIN = 10'h068;
   localparam logic [REG_ADDR_W-1:0] REG_INJECT = 10'h069;
-  localparam logic [REG_ADDR_W-1:0] REG_PARITY_COUNT = 10'h06A;  // one register a hop from here
+  localparam logic [REG_ADDR_W-1:0] REG_COUNT_XBAR_IN = 10'h06A;  // then the crossbar output and the egress port
   localparam int COUNT_W = 16;
   localparam int FOUND_W = $clog2(NUM_EGRESS + 1);
 
   // REGISTERS
-  logic        [         NUM_TC-1:0]              tc_vc1_q;
-  logic        [         NUM_TC-1:0]              tc_en_q;
-  logic        [      NUM_PORTS-1:0]              vc1_en_q;
-  logic        [NUM_SAFETY_BITS-1:0]              safety_status_q;
-  logic        [NUM_SAFETY_BITS-1:0]              int_enable_q;
-  logic                                           irq_q;
-
-  logic        [      NUM_PORTS-1:0]              contain_q;
-  inject_cmd_t                                    inject_q;
-  logic        [       NUM_HOPS-1:0][COUNT_W-1:0] hdr_count_q;
-  logic        [       NUM_HOPS-1:0][COUNT_W-1:0] pay_count_q;
+  logic [         NUM_TC-1:0] tc_vc1_q;
+  logic [         NUM_TC-1:0] tc_en_q;
+  logic [      NUM_PORTS-1:0] vc1_en_q;
+  logic [NUM_SAFETY_BITS-1:0] safety_status_q;
+  logic [NUM_SAFETY_BITS-1:0] int_enable_q;
+  logic                       irq_q;
 
   // READ
-  logic                                           sel;
-  logic        [               31:0]              vendor_rdata;
+  logic                       sel;
+  logic [               31:0] vendor_rdata;
 
   assign sel = acc_valid && (acc.func == '0) && (acc.addr >= REG_VSEC_HDR) && (acc.addr <= REG_VSEC_LAST);
 
   always_comb begin
     case (acc.addr)
-      REG_VSEC_HDR: vendor_rdata = 32'h2001_000B;
-      REG_VSEC_ID: vendor_rdata = {VSEC_LENGTH, 4'h0, 16'h0001};
-      REG_VC_MAP: vendor_rdata = {16'h0000, tc_en_q, tc_vc1_q};
-      REG_VC1_ENABLE: vendor_rdata = 32'(vc1_en_q);
+      REG_VSEC_HDR:      vendor_rdata = 32'h2001_000B;
+      REG_VSEC_ID:       vendor_rdata = {VSEC_LENGTH, 4'h0, 16'h0001};
+      REG_VC_MAP:        vendor_rdata = {16'h0000, tc_en_q, tc_vc1_q};
+      REG_VC1_ENABLE:    vendor_rdata = 32'(vc1_en_q);
       REG_SAFETY_STATUS: vendor_rdata = 32'(safety_status_q);
-      REG_INT_ENABLE: vendor_rdata = 32'(int_enable_q);
-      REG_CONTAIN: vendor_rdata = 32'(contain_q);
-      REG_INJECT: vendor_rdata = {23'h0, inject_q.armed, 1'b0, inject_q.port, inject_q.kind, inject_q.hop};
-      REG_PARITY_COUNT: vendor_rdata = {pay_count_q[HOP_XBAR_IN], hdr_count_q[HOP_XBAR_IN]};
-      REG_PARITY_COUNT + 10'h1: vendor_rdata = {pay_count_q[HOP_XBAR_OUT], hdr_count_q[HOP_XBAR_OUT]};
-      REG_PARITY_COUNT + 10'h2: vendor_rdata = {pay_count_q[HOP_EGRESS], hdr_count_q[HOP_EGRESS]};
-      default: vendor_rdata = '0;
+      REG_INT_ENABLE:    vendor_rdata = 32'(int_enable_q);
+      default:           vendor_rdata = '0;
     endcase
   end
 
@@ -105,7 +95,9 @@ module cps_cfg_vendor
       .irq      (sched_irq)
   );
 
-  assign rdata = (sel ? vendor_rdata : '0) | sched_rdata;
+  logic [31:0] safety_rdata;  // of the registers below
+
+  assign rdata = (sel ? vendor_rdata : '0) | sched_rdata | safety_rdata;
 
   // WRITE
   logic wr;
@@ -163,6 +155,7 @@ module cps_cfg_vendor
 
   // CONTAINMENT
   // A port contained in the cycle of its release stays contained.
+  logic [NUM_PORTS-1:0] contain_q;
   logic [NUM_PORTS-1:0] contain_clear;
 
   assign contain_clear = (wr_apb && acc.addr == REG_CONTAIN && acc.strb[0]) ? acc.wdata[NUM_PORTS-1:0] : '0;
@@ -178,6 +171,7 @@ module cps_cfg_vendor
   // INJECTION
   // Every write that leaves an injection armed counts as a new arming, so a report
   // of one made before the write, whose tag is the old one, leaves it armed.
+  inject_cmd_t        inject_q;
   logic               inject_write;
   hop_e               write_hop;
   inject_kind_e       write_kind;
@@ -205,7 +199,7 @@ module cps_cfg_vendor
           inject_q.fresh <= 1'b1;
           inject_q.tag   <= !inject_q.tag;
         end
-      end else if (inject_made && inject_made_tag == inject_q.tag) begin
+      end else if (inject_made && made_tag == inject_q.tag) begin
         inject_q.armed <= 1'b0;
       end
     end
@@ -216,6 +210,8 @@ module cps_cfg_vendor
   logic [NUM_HOPS-1:0][FOUND_W-1:0] hdr_found_q;
   logic [NUM_HOPS-1:0][FOUND_W-1:0] pay_found_q;
   logic [NUM_HOPS-1:0]              count_clear;
+  logic [NUM_HOPS-1:0][COUNT_W-1:0] hdr_count_q;
+  logic [NUM_HOPS-1:0][COUNT_W-1:0] pay_count_q;
 
   function automatic logic [FOUND_W-1:0] ones(input logic [NUM_EGRESS-1:0] found);
     logic [FOUND_W-1:0] total;
@@ -233,7 +229,7 @@ module cps_cfg_vendor
   endfunction
 
   for (genvar hop = 0; hop < NUM_HOPS; hop++) begin : g_count
-    assign count_clear[hop] = wr_apb && acc.addr == REG_PARITY_COUNT + REG_ADDR_W'(hop);
+    assign count_clear[hop] = wr_apb && acc.addr == REG_COUNT_XBAR_IN + REG_ADDR_W'(hop);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -247,6 +243,24 @@ module cps_cfg_vendor
         hdr_count_q[hop] <= saturate(count_clear[hop] ? '0 : hdr_count_q[hop], hdr_found_q[hop]);
         pay_count_q[hop] <= saturate(count_clear[hop] ? '0 : pay_count_q[hop], pay_found_q[hop]);
       end
+    end
+  end
+
+  // SAFETY REGISTER READ
+  always_comb begin
+    safety_rdata = '0;
+    if (sel) begin
+      case (acc.addr)
+        REG_CONTAIN: safety_rdata = 32'(contain_q);
+        REG_INJECT:  safety_rdata = {23'h0, inject_q.armed, 1'b0, inject_q.port, inject_q.kind, inject_q.hop};
+        default: begin
+          for (int hop = 0; hop < NUM_HOPS; hop++) begin
+            if (acc.addr == REG_COUNT_XBAR_IN + REG_ADDR_W'(hop)) begin
+              safety_rdata = {pay_count_q[hop], hdr_count_q[hop]};
+            end
+          end
+        end
+      endcase
     end
   end
 

@@ -13,7 +13,7 @@ bind cps_cfg_vendor cps_cfg_vendor_checker #(
     .inject_kind    (inject_q.kind),
     .inject_write   (inject_write),
     .inject_made    (inject_made),
-    .inject_made_tag(inject_made_tag),
+    .inject_made_tag(made_tag),
     .count_clear    (count_clear),
     .hdr_count_q    (hdr_count_q),
     .pay_count_q    (pay_count_q)
