@@ -277,8 +277,12 @@ buf     random TLPs through both VCs, cut-through and store-and-forward,
         nullify and errors, stream back-pressure, against a queue model
 ord     ordering against a reference of the ordering table, with broadcasts
         and killed heads
-xbar    grant and accept, back-pressure, parity actions, source reset, and
+xbar    grant and accept, back-pressure, parity actions with their counts
+        and containments, injections at both crossbar hops, source reset, and
         the matching's throughput with the real arbiter and egress unit
+xbar_tx the crossbar with the egress units, finite partner credits, a link
+        that goes down and faults on the last hop, with the egress units'
+        reports, counts and containments
 tas     slot-table commit timing, look-ahead and guard band against a
         reference schedule, one egress with its arbiter against a modelled
         crossbar and link, and weighted round-robin grant shares
