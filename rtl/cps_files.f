@@ -54,6 +54,7 @@ rtl/cfg/cps_cfg_func.sv
 rtl/cfg/cps_cfg_vendor.sv
 rtl/cfg/cps_cfg_sink.sv
 rtl/cfg/cps_cfg_source.sv
+rtl/cfg/cps_cfg_msg.sv
 rtl/cfg/cps_cfg.sv
 rtl/pm/cps_pm_regs.sv
 rtl/pm/cps_pm_slot.sv

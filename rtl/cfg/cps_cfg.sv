@@ -42,6 +42,7 @@ module cps_cfg
     cps_cand_if.src     lcand,
     cps_accept_if.src   lacc,
     cps_stream_if.src   lstrm       [   NUM_VC],
+    cps_voq_if.order    up_voq,  // queues of the upstream port, where PME_Turn_Off is seen
 
     // EGRESS SCHEDULERS
     output cps_tas_pkg::table_cmd_t    sched_cmd   [NUM_PORTS],
@@ -54,10 +55,10 @@ module cps_cfg
     input  logic        [31:0] pm_rdata
 );
 
-  // The port state is read from link_state, and APB protection is not checked. The local sink
-  // keeps one credit pool for both VCs and drops payload, and the local source sends no broadcast.
+  // APB protection is not checked. The local sink keeps one credit pool for both VCs and drops
+  // payload, and the local source sends no broadcast.
   logic unused_inputs;
-  assign unused_inputs = ^{port_up, pprot, lsink.acc_vc, lsink.acc_dcrd, lacc.acc_bcast};
+  assign unused_inputs = ^{pprot, lsink.acc_vc, lsink.acc_dcrd, lacc.acc_bcast};
 
   // APB SLAVE
   logic               apb_valid;
@@ -94,22 +95,30 @@ module cps_cfg
   logic            [   NUM_TC-1:0] tc_vc1_q;
   logic            [   NUM_TC-1:0] tc_en_q;
   logic            [NUM_PORTS-1:0] vc1_en_q;
+  logic            [NUM_PORTS-1:0] func_serr_en;
+  logic            [NUM_PORTS-1:0] func_bridge_serr_en;
+  logic            [NUM_PORTS-1:0] serr_en_q;
+  logic            [NUM_PORTS-1:0] bridge_serr_en_q;
 
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         bridge_q[port] <= BRIDGE_RESET;
       end
-      tc_vc1_q <= 8'hC0;
-      tc_en_q  <= '1;
-      vc1_en_q <= '1;
+      tc_vc1_q         <= 8'hC0;
+      tc_en_q          <= '1;
+      vc1_en_q         <= '1;
+      serr_en_q        <= '0;
+      bridge_serr_en_q <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         bridge_q[port] <= func_bridge[port];
       end
-      tc_vc1_q <= vendor_tc_vc1;
-      tc_en_q  <= vendor_tc_en;
-      vc1_en_q <= vendor_vc1_en;
+      tc_vc1_q         <= vendor_tc_vc1;
+      tc_en_q          <= vendor_tc_en;
+      vc1_en_q         <= vendor_vc1_en;
+      serr_en_q        <= func_serr_en;
+      bridge_serr_en_q <= func_bridge_serr_en;
     end
   end
 
@@ -120,6 +129,8 @@ module cps_cfg
   assign route.tc_vc1 = tc_vc1_q;
   assign route.tc_en = tc_en_q;
   assign route.vc1_en = vc1_en_q;
+  assign route.serr_en = serr_en_q;
+  assign route.bridge_serr_en = bridge_serr_en_q;
 
   // Containment is not built yet, so no port is blocked. The receive unit takes D3hot from route.bridge.
   assign route.fwd_block = '0;
@@ -139,6 +150,9 @@ module cps_cfg
   logic                       record_ready;
   logic       [NUM_PORTS-1:0] sink_queued;
   logic       [NUM_PORTS-1:0] source_queued;
+  logic                       rx_msg_valid;
+  logic       [          7:0] rx_msg_code;
+  logic       [   PORT_W-1:0] rx_msg_port;
 
   assign local_queued = sink_queued | source_queued;
 
@@ -157,6 +171,9 @@ module cps_cfg
       .record_port     (record_port),
       .record_ready    (record_ready),
       .queued          (sink_queued),
+      .msg_valid       (rx_msg_valid),
+      .msg_code        (rx_msg_code),
+      .msg_port        (rx_msg_port),
       .sink_event      (sink_event),
       .sink_event_func (sink_event_func),
       .flush_event     (flush_event),
@@ -206,6 +223,7 @@ module cps_cfg
   logic [NUM_PORTS-1:0]       corr_pulse;
   logic [NUM_PORTS-1:0]       internal_pulse;
   logic [NUM_PORTS-1:0]       func_sec_bus_reset;
+  logic [NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_msg_set;
   logic [         31:0]       vendor_rdata;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_func
@@ -247,11 +265,16 @@ module cps_cfg
         .captured_dev  (captured_dev[port]),
         .link_state    (link_state[port]),
         .events        (events),
+        .upstream_serr_en       (func_serr_en[0]),
+        .upstream_bridge_serr_en(func_bridge_serr_en[0]),
         .bridge        (func_bridge[port]),
         .sec_bus_reset (func_sec_bus_reset[port]),
         .uncorr_pulse  (uncorr_pulse[port]),
         .corr_pulse    (corr_pulse[port]),
-        .internal_pulse(internal_pulse[port])
+        .internal_pulse(internal_pulse[port]),
+        .serr_en       (func_serr_en[port]),
+        .bridge_serr_en(func_bridge_serr_en[port]),
+        .msg_set       (err_msg_set[port])
     );
   end
 
@@ -299,6 +322,49 @@ module cps_cfg
     end
   end
 
+  // MESSAGES MADE BY THE SWITCH
+  // A PME_Turn_Off from the upstream port is linked into the broadcast queue only when it has
+  // arrived good, so its enqueue is the cue to start gathering.
+  logic turn_off_q;
+  logic turn_off_seen;
+  logic msg_valid;
+  msg_t msg;
+  logic msg_ready;
+
+  always_comb begin
+    turn_off_seen = 1'b0;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (up_voq.enq_valid[vc] && up_voq.enq_desc[vc].bcast && up_voq.enq_desc[vc].loc_op == LOC_MSG) begin
+        turn_off_seen = 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!pcie_rst_n) begin
+      turn_off_q <= 1'b0;
+    end else begin
+      turn_off_q <= turn_off_seen;
+    end
+  end
+
+  cps_cfg_msg u_msg (
+      .clk             (clk),
+      .pcie_rst_n      (pcie_rst_n),
+      .port_up         (port_up),
+      .err_set         (err_msg_set),
+      .rx_msg_valid    (rx_msg_valid),
+      .rx_msg_code     (rx_msg_code),
+      .rx_msg_port     (rx_msg_port),
+      .turn_off        (turn_off_q),
+      .captured_bus    (captured_bus[0]),
+      .captured_dev    (captured_dev[0]),
+      .upstream_sec_bus(func_bridge[0].sec_bus),
+      .msg_valid       (msg_valid),
+      .msg             (msg),
+      .msg_ready       (msg_ready)
+  );
+
   // LOCAL SOURCE
   cps_cfg_source u_source (
       .clk             (clk),
@@ -312,6 +378,9 @@ module cps_cfg
       .record_info     (record_info),
       .record_port     (record_port),
       .record_ready    (record_ready),
+      .msg_valid       (msg_valid),
+      .msg             (msg),
+      .msg_ready       (msg_ready),
       .captured_bus    (captured_bus[0]),
       .captured_dev    (captured_dev[0]),
       .upstream_sec_bus(func_bridge[0].sec_bus),

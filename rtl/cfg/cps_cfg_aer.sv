@@ -19,15 +19,22 @@ module cps_cfg_aer
     input  logic [           3:0] strb,
     output logic [          31:0] rdata,
 
+    // MESSAGE ENABLES
+    input logic [3:0] report_en,    // UR, fatal, non-fatal, correctable reporting enables
+    input logic       serr_en,
+    input logic       cor_passes,   // the upstream bridge passes ERR_COR of this function
+    input logic       uncor_passes, // and ERR_NONFATAL and ERR_FATAL
+
     // RECORDED ERRORS
-    output logic set_correctable,
+    output logic                   set_correctable,
     output logic set_nonfatal,
     output logic set_fatal,
     output logic set_unsupported,
     output logic set_parity,
     output logic uncorr_pulse,
     output logic corr_pulse,
-    output logic internal_pulse
+    output logic                   internal_pulse,
+    output logic [NUM_ERR_MSG-1:0] msg_set
 );
 
   // REGISTERS
@@ -83,6 +90,19 @@ module cps_cfg_aer
   assign uncorr_pulse = |(unmasked & ~advisory);
   assign corr_pulse = |advisory && !ce_mask_q;
   assign internal_pulse = |is_internal;
+
+  // ERROR MESSAGES
+  logic [NUM_EVENT_SRC-1:0] reported;
+  logic                     nonfatal_en;
+  logic                     fatal_en;
+
+  assign reported    = unmasked & (~is_ur | fatal | {NUM_EVENT_SRC{report_en[3]}});
+  assign nonfatal_en = report_en[1] || serr_en;
+  assign fatal_en    = report_en[2] || serr_en;
+
+  assign msg_set[ERR_MSG_COR]      = (|advisory) && !ce_mask_q && report_en[0] && cor_passes;
+  assign msg_set[ERR_MSG_NONFATAL] = |(reported & nonfatal) && nonfatal_en && uncor_passes;
+  assign msg_set[ERR_MSG_FATAL]    = |(reported & fatal) && fatal_en && uncor_passes;
 
   // FIRST ERROR AND HEADER LOG
   logic         log_valid;

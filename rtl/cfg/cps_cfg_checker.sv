@@ -2,7 +2,9 @@
 module cps_cfg_checker
   import cps_pkg::*;
   import cps_cfg_pkg::*;
-(
+#(
+    parameter int MSG_REQS = NUM_PORTS * NUM_ERR_MSG + NUM_INTX + 1
+) (
     input logic clk,
     input logic rst_n,
     input logic pcie_rst_n,
@@ -57,6 +59,22 @@ module cps_cfg_checker
     input logic      [   NUM_VC-1:0] strm_valid,
     input logic      [   NUM_VC-1:0] strm_ready,
     input cps_desc_t                 strm_desc        [    NUM_VC],
+    input logic                      src_msg_held,
+    input logic      [   NUM_VC-1:0] src_msg_pop_vc,
+    input logic      [        127:0] src_msg_lanes,
+
+    // MESSAGES
+    input logic [NUM_PORTS-1:1]   down_up,
+    input logic                   msg_valid,
+    input logic                   msg_ready,
+    input logic [            7:0] msg_code,
+    input logic [            2:0] msg_routing,
+    input logic [   MSG_REQS-1:0] msg_req,
+    input logic [   MSG_REQS-1:0] msg_pick,
+    input logic [   NUM_INTX-1:0] intx_sent,
+    input logic                   turn_off,
+    input logic                   gather_waiting,
+    input logic [NUM_PORTS-1:1]   gather_wait,
 
     // ROUTING COPY
     input cps_bridge_cfg_t func_bridge [NUM_PORTS],
@@ -167,8 +185,13 @@ module cps_cfg_checker
     assert property (disable iff (!pcie_rst_n || !reset_seen) src_record_pop_vc[vc] |->
         record_valid && src_record_egress == acc_egress[vc] && src_record_vc == 1'(vc));
 
-    source_accept_is_completion :
-    assert property (disable iff (!pcie_rst_n || !reset_seen) acc_valid[vc] |-> acc_cls[vc] == CLS_CPL);
+    // The only posted candidate is the message entry, in the upstream port's VC0 slot.
+    source_accept_is_completion_or_message :
+    assert property (disable iff (!pcie_rst_n || !reset_seen) acc_valid[vc] |-> acc_cls[vc] == CLS_CPL
+        || (acc_cls[vc] == CLS_P && vc == 0 && acc_egress[vc] == '0 && src_msg_held));
+
+    source_message_pop_is_posted :
+    assert property (disable iff (!pcie_rst_n || !reset_seen) src_msg_pop_vc[vc] |-> acc_valid[vc] && acc_cls[vc] == CLS_P);
 
     cps_desc_t desc;
     assign desc = strm_desc[vc];
@@ -200,9 +223,16 @@ module cps_cfg_checker
     end
   end
 
+  logic [NUM_EGRESS*NUM_VC*NUM_CLS-1:0] msg_flat;
+
+  always_comb begin
+    msg_flat = '0;
+    msg_flat[int'(CLS_P)] = 1'b1;  // egress 0, VC0, posted
+  end
+
   // The popped head must not stay eligible while the next head is loaded.
   source_withheld_after_pop :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) source_pop |=> elig_flat == '0);
+  assert property (disable iff (!pcie_rst_n || !reset_seen) source_pop |=> (elig_flat & ~msg_flat) == '0);
 
   logic [NUM_EGRESS*NUM_VC*NUM_CLS-1:0] record_flat;
 
@@ -218,7 +248,7 @@ module cps_cfg_checker
 
   // One slot for the queue head and one for the UR record at most
   source_one_candidate :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(elig_flat & ~record_flat) && $onehot0(record_flat));
+  assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(elig_flat & ~record_flat & ~msg_flat) && $onehot0(record_flat));
 
   source_record_slot_eligible :
   assert property (disable iff (!pcie_rst_n || !reset_seen) (record_flat & ~elig_flat) == '0);
@@ -261,7 +291,46 @@ module cps_cfg_checker
   // A completion is never offered in the cycle after it was queued, so the routing copy of a
   // configuration write has been updated before its completion can be granted.
   source_offer_after_route_copy :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) cpl_valid && src_count == '0 |=> (elig_flat & ~record_flat) == '0);
+  assert property (disable iff (!pcie_rst_n || !reset_seen) cpl_valid && src_count == '0 |=> (elig_flat & ~record_flat & ~msg_flat) == '0);
+
+  // MESSAGE ENTRY
+  source_message_offered_only_held :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) cand_elig[0][0][CLS_P] |-> src_msg_held);
+
+  source_message_withheld_after_pop :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) |src_msg_pop_vc |=> !cand_elig[0][0][CLS_P]);
+
+  source_message_held_until_sent :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) src_msg_held && !(|src_msg_pop_vc) |=> src_msg_held && $stable(
+      src_msg_lanes
+  ));
+
+  // MESSAGES MADE BY THE SWITCH
+  localparam int ERR_REQS = NUM_PORTS * NUM_ERR_MSG;
+  localparam int INTX_REQ = ERR_REQS;
+  localparam int ACK_REQ = ERR_REQS + NUM_INTX;
+
+  logic handoff;
+
+  assign handoff = msg_valid && msg_ready;
+
+  message_has_its_flag :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) handoff |-> $onehot(msg_pick) && (msg_pick & ~msg_req) == '0);
+
+  message_offered_while_flagged :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) msg_valid == (msg_req != '0));
+
+  message_error_kind :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) handoff && (msg_pick[ERR_REQS-1:0] != '0) |->
+      msg_routing == MSG_TO_ROOT && (msg_code == CODE_ERR_COR || msg_code == CODE_ERR_NONFATAL || msg_code == CODE_ERR_FATAL));
+
+  message_intx_kind :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) handoff && (msg_pick[INTX_REQ+:NUM_INTX] != '0) |->
+      msg_routing == MSG_LOCAL && msg_code[7:3] == CODE_ASSERT_INTA[7:3]);
+
+  message_ack_kind :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) handoff && msg_pick[ACK_REQ] |->
+      msg_routing == MSG_GATHERED && msg_code == CODE_PME_TO_ACK);
 
   // ROUTING COPY
   logic out_of_reset_q;
@@ -283,5 +352,33 @@ module cps_cfg_checker
     route_copy_one_stage :
     assert property (disable iff (!pcie_rst_n || !reset_seen) out_of_reset_q |-> copied_fields == source_fields_q);
   end
+
+  // INTX AND GATHER STATE
+  logic [NUM_INTX-1:0] intx_sent_q;
+  logic                intx_handoff_q;
+  logic [NUM_PORTS-1:1] gather_wait_q;
+  logic [NUM_PORTS-1:1] down_up_q;
+  logic                turn_off_q;
+
+  always_ff @(posedge clk) begin
+    intx_sent_q    <= intx_sent;
+    intx_handoff_q <= handoff && (msg_pick[INTX_REQ+:NUM_INTX] != '0);
+    gather_wait_q  <= gather_wait;
+    down_up_q      <= down_up;
+    turn_off_q     <= turn_off;
+  end
+
+  intx_sent_changes_only_when_sent :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) out_of_reset_q && intx_sent != intx_sent_q |-> intx_handoff_q);
+
+  // The gather waits only on ports that were up at the PME_Turn_Off and have stayed up.
+  gather_waits_on_up_ports :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) out_of_reset_q |-> (gather_wait & ~down_up_q) == '0);
+
+  gather_wait_only_shrinks :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) out_of_reset_q && !turn_off_q |-> (gather_wait & ~gather_wait_q) == '0);
+
+  gather_idle_waits_on_nothing :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) !gather_waiting |-> gather_wait == '0);
 
 endmodule

@@ -27,12 +27,19 @@ module cps_cfg_func
     input logic       [1:0] link_state,
     input cfg_event_t       events    [NUM_EVENT_SRC],
 
+    // SERR# ENABLES OF FUNCTION 0, which pass the messages of the other functions
+    input logic upstream_serr_en,
+    input logic upstream_bridge_serr_en,
+
     // OUTPUTS
     output cps_bridge_cfg_t bridge,
     output logic            sec_bus_reset,
     output logic            uncorr_pulse,
     output logic            corr_pulse,
-    output logic            internal_pulse
+    output logic            internal_pulse,
+    output logic            serr_en,
+    output logic            bridge_serr_en,
+    output logic [NUM_ERR_MSG-1:0] msg_set
 );
 
   localparam logic [3:0] PORT_TYPE = (PORT == 0) ? 4'h5 : 4'h6;
@@ -102,6 +109,20 @@ module cps_cfg_func
 
   assign sel = acc_valid && (acc.func == FUNC_W'(PORT));
 
+  // A message of function p passes the upstream bridge as one forwarded from its secondary side.
+  logic cor_passes;
+  logic uncor_passes;
+
+  if (PORT == 0) begin : g_upstream
+    logic unused_upstream;
+    assign unused_upstream = ^{upstream_serr_en, upstream_bridge_serr_en};
+    assign cor_passes      = 1'b1;
+    assign uncor_passes    = 1'b1;
+  end else begin : g_downstream
+    assign cor_passes   = upstream_bridge_serr_en;
+    assign uncor_passes = upstream_bridge_serr_en && upstream_serr_en;
+  end
+
   // Every register here reacts alike to APB and to the link.
   logic unused_source;
   assign unused_source = acc.apb;
@@ -112,6 +133,10 @@ module cps_cfg_func
       .clk            (clk),
       .rst_n          (rst_n),
       .events         (events),
+      .report_en      (err_report_q),
+      .serr_en        (serr_en_q),
+      .cor_passes     (cor_passes),
+      .uncor_passes   (uncor_passes),
       .sel            (sel),
       .addr           (acc.addr),
       .write          (acc.write),
@@ -125,7 +150,8 @@ module cps_cfg_func
       .set_parity     (set_parity),
       .uncorr_pulse   (uncorr_pulse),
       .corr_pulse     (corr_pulse),
-      .internal_pulse (internal_pulse)
+      .internal_pulse (internal_pulse),
+      .msg_set        (msg_set)
   );
 
   // READ
@@ -344,6 +370,8 @@ module cps_cfg_func
     bridge.d3hot      = pm_state_q == PM_D3HOT;
   end
 
-  assign sec_bus_reset = sbr_q;
+  assign sec_bus_reset  = sbr_q;
+  assign serr_en        = serr_en_q;
+  assign bridge_serr_en = bc_serr_q;
 
 endmodule

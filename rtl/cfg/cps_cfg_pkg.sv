@@ -89,6 +89,23 @@ package cps_cfg_pkg;
   localparam logic [2:0] STATUS_SC = 3'b000;
   localparam logic [2:0] STATUS_UR = 3'b001;
 
+  // MESSAGES
+  localparam int NUM_ERR_MSG = 3;  // kinds of error message a function holds
+  localparam int ERR_MSG_COR = 0;
+  localparam int ERR_MSG_NONFATAL = 1;
+  localparam int ERR_MSG_FATAL = 2;
+  localparam int NUM_INTX = 4;
+  localparam logic [1:0] TYPE_MSG = 2'b10;  // Type bits 4:3
+  localparam logic [2:0] MSG_TO_ROOT = 3'b000;
+  localparam logic [2:0] MSG_LOCAL = 3'b100;
+  localparam logic [2:0] MSG_GATHERED = 3'b101;
+  localparam logic [7:0] CODE_PME_TO_ACK = 8'h1B;
+  localparam logic [7:0] CODE_ASSERT_INTA = 8'h20;
+  localparam logic [7:0] CODE_DEASSERT_INTA = 8'h24;
+  localparam logic [7:0] CODE_ERR_COR = 8'h30;
+  localparam logic [7:0] CODE_ERR_NONFATAL = 8'h31;
+  localparam logic [7:0] CODE_ERR_FATAL = 8'h33;
+
   // One dword access on the register port
   typedef struct packed {
     logic [FUNC_W-1:0]     func;
@@ -130,6 +147,13 @@ package cps_cfg_pkg;
     logic              with_data;
     logic [31:0]       data;
   } cpl_build_t;
+
+  // A message made by the switch, handed to the local source
+  typedef struct packed {
+    logic [7:0]  code;
+    logic [2:0]  routing;
+    logic [15:0] requester_id;
+  } msg_t;
 
   // An error event routed to one function
   typedef struct packed {
@@ -235,6 +259,15 @@ package cps_cfg_pkg;
     dw1 = {completer_id, info.ur ? STATUS_UR : STATUS_SC, 1'b0, info.byte_count};
     dw2 = {info.requester_id, info.tag[7:0], 1'b0, info.lower_addr};
     return {with_data ? byte_swap(data) : 32'h0, dw2, dw1, dw0};
+  endfunction
+
+  // Message header, 4 dwords with no data, TC0 and no attributes; lane 0 in the low bits
+  function automatic logic [127:0] msg_lanes(input msg_t msg);
+    logic [31:0] dw0;
+    logic [31:0] dw1;
+    dw0 = {3'b001, TYPE_MSG, msg.routing, 24'h0};
+    dw1 = {msg.requester_id, 8'h00, msg.code};
+    return {32'h0, 32'h0, dw1, dw0};
   endfunction
 
   // Routing fields after a reset

@@ -26,6 +26,11 @@ module cps_cfg_sink
     // PORTS THAT QUEUED ENTRIES WILL COMPLETE TO
     output logic [NUM_PORTS-1:0] queued,
 
+    // LOCAL AND GATHERED MESSAGES THAT END HERE
+    output logic              msg_valid,
+    output logic [       7:0] msg_code,
+    output logic [PORT_W-1:0] msg_port,
+
     // ERROR EVENTS
     output cfg_event_t              sink_event,
     output logic       [FUNC_W-1:0] sink_event_func,
@@ -129,6 +134,33 @@ module cps_cfg_sink
       sink_event.kind <= tlp_parity_error ? EV_INTERNAL : EV_UNEXP_CPL;
       sink_event.hdr  <= tlp_hdr;
       sink_event_func <= tlp_parity_error ? '0 : FUNC_W'(lsink.src);
+    end
+  end
+
+  // MESSAGES THE SWITCH ACTS ON
+  logic       tlp_msg;
+  logic [2:0] tlp_routing;
+  logic [7:0] tlp_code;
+  logic       intx_code;
+
+  assign tlp_routing = tlp_hdr[122:120];
+  assign tlp_code = tlp_hdr[71:64];
+  assign intx_code = tlp_code[7:3] == CODE_ASSERT_INTA[7:3];
+  assign tlp_msg = tlp_good && tlp_cls == CLS_P && lsink.desc.loc_op == LOC_MSG && tlp_hdr[124:123] == TYPE_MSG
+      && ((tlp_routing == MSG_LOCAL && intx_code) || (tlp_routing == MSG_GATHERED && tlp_code == CODE_PME_TO_ACK));
+
+  always_ff @(posedge clk) begin
+    if (!pcie_rst_n) begin
+      msg_valid <= 1'b0;
+    end else begin
+      msg_valid <= tlp_msg;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (tlp_msg) begin
+      msg_code <= tlp_code;
+      msg_port <= lsink.src;
     end
   end
 

@@ -1,4 +1,4 @@
-// Local source: completions made by the switch, offered to the schedulers and streamed into the crossbar.
+// Local source: completions and messages made by the switch, offered to the schedulers and streamed into the crossbar.
 module cps_cfg_source
   import cps_pkg::*;
   import cps_cfg_pkg::*;
@@ -18,6 +18,11 @@ module cps_cfg_source
     input  cpl_info_t              record_info,
     input  logic      [PORT_W-1:0] record_port,
     output logic                   record_ready,
+
+    // MESSAGES
+    input  logic msg_valid,
+    input  msg_t msg,
+    output logic msg_ready,
 
     // COMPLETER IDS OF THE FUNCTIONS
     input logic [7:0] captured_bus,
@@ -65,6 +70,26 @@ module cps_cfg_source
     entry.desc.ro           = info.attr[1];
     entry.desc.ido          = info.attr[2];
     entry.desc.id           = completer_id;
+    entry.desc.loc_op       = LOC_NONE;
+    entry.desc_par          = desc_parity(entry.desc);
+    return entry;
+  endfunction
+
+  // A message is a posted TLP to the upstream port on VC0.
+  function automatic entry_t build_msg_entry(input msg_t message);
+    entry_t entry;
+    entry.lanes = msg_lanes(message);
+    for (int lane = 0; lane < LANES; lane++) begin
+      entry.par[lane] = ^entry.lanes[32*lane+:32];
+    end
+    entry.dwen              = 4'b1111;
+    entry.desc              = '0;
+    entry.desc.egress       = '0;
+    entry.desc.vc           = 1'b0;
+    entry.desc.cls          = CLS_P;
+    entry.desc.beats        = BEATS_W'(1);
+    entry.desc.hdr4         = 1'b1;
+    entry.desc.id           = message.requester_id;
     entry.desc.loc_op       = LOC_NONE;
     entry.desc_par          = desc_parity(entry.desc);
     return entry;
@@ -141,6 +166,33 @@ module cps_cfg_source
   assign record_entry = build_entry(record_info, record_completer, record_port, 1'b0, '0, tc_vc1);
   assign record_ready = |record_pop_vc;
 
+  // MESSAGE ENTRY
+  // It has a slot of its own, the posted one of the upstream port, so a message passes the
+  // completions and never holds one back.
+  entry_t            msg_entry_q;
+  logic              msg_held_q;
+  logic [NUM_VC-1:0] msg_pop_vc;
+  logic              msg_pop;
+
+  assign msg_ready = !msg_held_q;
+  assign msg_pop   = |msg_pop_vc;
+
+  always_ff @(posedge clk) begin
+    if (msg_valid && msg_ready) begin
+      msg_entry_q <= build_msg_entry(msg);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!pcie_rst_n) begin
+      msg_held_q <= 1'b0;
+    end else if (msg_valid && msg_ready) begin
+      msg_held_q <= 1'b1;
+    end else if (msg_pop) begin
+      msg_held_q <= 1'b0;
+    end
+  end
+
   // CANDIDATES
   // Each head is offered in the slot of its egress and VC. When both heads name one slot, the
   // one that did not go last is offered. Every head is withheld for the cycle after any pop, so
@@ -150,6 +202,7 @@ module cps_cfg_source
   logic      both_in_slot;
   logic      offer_head;
   logic      offer_record;
+  logic      offer_msg;
   logic      any_pop;
   logic      elig_q         [NUM_EGRESS][NUM_VC]                                  [NUM_CLS];
   logic      record_slot_q  [NUM_EGRESS][NUM_VC];  // the slot offers the record
@@ -162,6 +215,7 @@ module cps_cfg_source
       && head.desc.vc == record_entry.desc.vc;
   assign offer_head = head_valid && !any_pop && !(both_in_slot && record_first_q);
   assign offer_record = record_valid && !any_pop && !(both_in_slot && !record_first_q);
+  assign offer_msg = msg_held_q && !msg_pop;
 
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin
@@ -185,7 +239,8 @@ module cps_cfg_source
           head_here   = offer_head && head.desc.egress == PORT_W'(egress) && head.desc.vc == 1'(vc);
           record_here = offer_record && record_entry.desc.egress == PORT_W'(egress) && record_entry.desc.vc == 1'(vc);
           for (int cls = 0; cls < NUM_CLS; cls++) begin
-            elig_q[egress][vc][cls] <= (head_here || record_here) && cls == int'(CLS_CPL);
+            elig_q[egress][vc][cls] <= (cls == int'(CLS_CPL)) ? (head_here || record_here)
+                : (cls == int'(CLS_P) && egress == 0 && vc == 0 && offer_msg);
           end
           record_slot_q[egress][vc]  <= record_here;
           record_taken_q[egress][vc] <= record_slot_q[egress][vc];
@@ -205,7 +260,11 @@ module cps_cfg_source
     for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_cand_vc
       for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cand_cls
         assign lcand.elig[egress][vc][cls]   = elig_q[egress][vc][cls];
-        assign lcand.desc[egress][vc][cls]   = record_slot_q[egress][vc] ? record_desc_q : head_desc_q;
+        if (cls == int'(CLS_P)) begin : g_msg
+          assign lcand.desc[egress][vc][cls] = msg_entry_q.desc;
+        end else begin : g_cpl
+          assign lcand.desc[egress][vc][cls] = record_slot_q[egress][vc] ? record_desc_q : head_desc_q;
+        end
         assign lcand.stored[egress][vc][cls] = 1'b1;
       end
     end
@@ -229,6 +288,7 @@ module cps_cfg_source
 
     assign record_pop_vc[vc] = completion && record;
     assign pop_vc[vc]        = completion && !record;
+    assign msg_pop_vc[vc]    = lacc.acc_valid[vc] && lacc.acc_cls[vc] == CLS_P;
   end
 
   // QUEUED COMPLETIONS PER PORT
@@ -241,6 +301,7 @@ module cps_cfg_source
         end
       end
     end
+    queued[0] = queued[0] || msg_held_q;
   end
 
   // STREAMS, one per store VC in accept order
@@ -255,11 +316,11 @@ module cps_cfg_source
 
     assign stream_head = stream_q[stream_rd_q];
     assign stream_pop  = lstrm[vc].valid && lstrm[vc].ready;
-    assign stream_push = pop_vc[vc] || record_pop_vc[vc];
+    assign stream_push = pop_vc[vc] || record_pop_vc[vc] || msg_pop_vc[vc];
 
     always_ff @(posedge clk) begin
       if (stream_push) begin
-        stream_q[stream_wr_q] <= record_pop_vc[vc] ? record_entry : head;
+        stream_q[stream_wr_q] <= msg_pop_vc[vc] ? msg_entry_q : record_pop_vc[vc] ? record_entry : head;
       end
     end
 

@@ -37,6 +37,9 @@ module cps_rx_decode
   localparam logic [7:0] CODE_PME_TURN_OFF = 8'h19;
   localparam logic [7:0] CODE_VENDOR_TYPE0 = 8'h7e;
   localparam logic [7:0] CODE_VENDOR_TYPE1 = 8'h7f;
+  localparam logic [7:0] CODE_ERR_COR = 8'h30;
+  localparam logic [7:0] CODE_ERR_NONFATAL = 8'h31;
+  localparam logic [7:0] CODE_ERR_FATAL = 8'h33;
 
   localparam int LANE_SEL_W = $clog2(BEAT_DW);
   localparam logic [LEN_W-1:0] PAGE_DW = LEN_W'(1024);
@@ -232,6 +235,8 @@ module cps_rx_decode
   assign tlp.dest.loc_msg = bcast_msg && code == CODE_PME_TURN_OFF;
   assign tlp.dest.device = dword2[23:19];
   assign tlp.dest.function_nr = dword2[18:16];
+  assign tlp.dest.err_msg = kind == ROUTE_ROOT && (code == CODE_ERR_COR || code == CODE_ERR_NONFATAL || code == CODE_ERR_FATAL);
+  assign tlp.dest.err_uncor = code != CODE_ERR_COR;
   assign bus = dword2[31:24];
 
   assign tlp.last_dwen = last_dwen;

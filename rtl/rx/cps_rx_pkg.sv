@@ -45,6 +45,8 @@ package cps_rx_pkg;
     logic        loc_msg;      // broadcast that the switch acts on too
     logic [4:0]  device;
     logic [2:0]  function_nr;
+    logic        err_msg;      // ERR_COR, ERR_NONFATAL or ERR_FATAL to the root complex
+    logic        err_uncor;    // ERR_NONFATAL or ERR_FATAL
   } rx_dest_t;
 
   // Decoded header, held in each stage for the whole TLP

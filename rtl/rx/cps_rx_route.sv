@@ -35,6 +35,8 @@ module cps_rx_route
   logic up_io_en;
   logic up_master;
   logic own_master;
+  logic err_cor_passes;
+  logic err_uncor_passes;
 
   always_ff @(posedge clk) begin
     if (load) begin
@@ -60,6 +62,8 @@ module cps_rx_route
       up_io_en   <= route.bridge[0].io_en;
       up_master  <= route.bridge[0].bus_master;
       own_master <= route.bridge[PORT].bus_master;
+      err_cor_passes <= route.bridge_serr_en[PORT] && route.bridge_serr_en[0];
+      err_uncor_passes <= route.bridge_serr_en[PORT] && route.bridge_serr_en[0] && route.serr_en[PORT] && route.serr_en[0];
     end
   end
 
@@ -148,7 +152,15 @@ module cps_rx_route
         end
       end
 
-      ROUTE_ROOT: target = DEST_PORT;
+      // An error message that the SERR# enables stop ends in the switch.
+      ROUTE_ROOT: begin
+        if (dest.err_msg && !(dest.err_uncor ? err_uncor_passes : err_cor_passes)) begin
+          target  = DEST_LOCAL;
+          dest_op = LOC_MSG;
+        end else begin
+          target = DEST_PORT;
+        end
+      end
 
       ROUTE_UNEXP: target = DEST_UNEXPECTED;
 

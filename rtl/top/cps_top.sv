@@ -417,6 +417,7 @@ module cps_top
       .lcand        (cand[LOCAL_PORT]),
       .lacc         (accept[LOCAL_PORT]),
       .lstrm        (stream[LOCAL_PORT*NUM_VC+:NUM_VC]),
+      .up_voq       (voq[0]),
       .sched_cmd    (sched_cmd),
       .sched_cfg    (sched_cfg),
       .sched_report (sched_report),

@@ -39,6 +39,8 @@ module rx_harness
   assign route.tc_en = cfg.tc_en;
   assign route.vc1_en = cfg.vc1_en;
   assign route.fwd_block = cfg.fwd_block;
+  assign route.serr_en = cfg.serr_en;
+  assign route.bridge_serr_en = cfg.bridge_serr_en;
 
   cps_rx #(
       .PORT(PORT)
@@ -226,6 +228,8 @@ module rx_harness
     cfg.fwd_block = '0;
     cfg.port_up = '1;
     cfg.port_up[NUM_PORTS-1] = 1'b0;
+    cfg.serr_en = '1;
+    cfg.bridge_serr_en = '1;
   endfunction
 
   function automatic void config_b();
@@ -240,6 +244,8 @@ module rx_harness
     cfg.vc1_en[2] = 1'b0;
     cfg.tc_en = 8'hff;
     cfg.tc_vc1 = 8'h0f;
+    cfg.bridge_serr_en[2] = 1'b0;
+    cfg.serr_en[1] = 1'b0;
   endfunction
 
   function automatic void config_c();
@@ -248,6 +254,7 @@ module rx_harness
     cfg.bridge[2].bus_master = 1'b0;
     cfg.bridge[0].mps = 3'd0;
     cfg.bridge[2].mps = 3'd7;
+    cfg.serr_en[0] = 1'b0;
   endfunction
 
   // Bus Master Enable off in function 0, and D3hot in function 0, port 1 and port 2
@@ -259,6 +266,7 @@ module rx_harness
     cfg.bridge[1].d3hot = 1'b1;
     cfg.bridge[2].d3hot = 1'b1;
     cfg.bridge[1].io_en = 1'b1;
+    cfg.bridge_serr_en[0] = 1'b0;
   endfunction
 
   // RANDOM TLPS
@@ -312,7 +320,7 @@ module rx_harness
   function automatic tlp_c random_tlp();
     tlp_c tlp;
     int weight;
-    bit [7:0] codes[10] = '{8'h19, 8'h18, 8'h1b, 8'h20, 8'h24, 8'h30, 8'h31, 8'h7e, 8'h7f, 8'h01};
+    bit [7:0] codes[11] = '{8'h19, 8'h18, 8'h1b, 8'h20, 8'h24, 8'h30, 8'h31, 8'h33, 8'h7e, 8'h7f, 8'h01};
     bit [2:0] rsv_fmt[10] = '{3'b100, 3'b000, 3'b001, 3'b000, 3'b001, 3'b000, 3'b101, 3'b010, 3'b000, 3'b011};
     bit [4:0] rsv_type[10] = '{
         5'b00000,
@@ -364,7 +372,7 @@ module rx_harness
     tlp.bus = pick_bus();
     tlp.dev = chance(70) ? 5'(pick(0, NUM_PORTS)) : 5'($urandom);
     tlp.fn = chance(80) ? 3'd0 : 3'($urandom);
-    tlp.msg_code = codes[pick(0, 9)];
+    tlp.msg_code = codes[pick(0, 10)];
     choice = pick(0, 9);
     tlp.msg_route = (choice < 8) ? 3'(choice) : 3'(pick(0, 7));
     choice = pick(0, 9);
@@ -1087,6 +1095,35 @@ module rx_harness
       check_case("message by ID to the upstream secondary bus", msg_tlp(MR_ID, 8'h7f, cfg.bridge[0].sec_bus, 0),
                  NOT_WRITTEN, LOC_NONE, UR);
       check_case("message by ID to port 1", msg_tlp(MR_ID, 8'h7f, cfg.bridge[1].sub_bus, 0), 1, LOC_NONE, NO_EVENT);
+
+      // Error messages pass upstream only while the SERR# enables of both bridges allow them
+      settle();
+      cfg.serr_en[PORT] = 1'b0;
+      check_case("ERR_COR without SERR# Enable", msg_tlp(MR_ROOT, 8'h30, 8'd0, 0), 0, LOC_NONE, NO_EVENT);
+      check_case("ERR_NONFATAL without SERR# Enable", msg_tlp(MR_ROOT, 8'h31, 8'd0, 0), LOCAL, LOC_MSG, NO_EVENT);
+      check_case("ERR_FATAL without SERR# Enable", msg_tlp(MR_ROOT, 8'h33, 8'd0, 0), LOCAL, LOC_MSG, NO_EVENT);
+      settle();
+      cfg.serr_en[PORT] = 1'b1;
+      cfg.serr_en[0] = 1'b0;
+      check_case("ERR_COR without function 0 SERR# Enable", msg_tlp(MR_ROOT, 8'h30, 8'd0, 0), 0, LOC_NONE, NO_EVENT);
+      check_case("ERR_FATAL without function 0 SERR# Enable", msg_tlp(MR_ROOT, 8'h33, 8'd0, 0), LOCAL, LOC_MSG,
+                 NO_EVENT);
+      settle();
+      cfg.serr_en = '1;
+      check_case("ERR_NONFATAL with every enable", msg_tlp(MR_ROOT, 8'h31, 8'd0, 0), 0, LOC_NONE, NO_EVENT);
+      settle();
+      cfg.bridge_serr_en[PORT] = 1'b0;
+      check_case("ERR_COR without bridge SERR# Enable", msg_tlp(MR_ROOT, 8'h30, 8'd0, 0), LOCAL, LOC_MSG, NO_EVENT);
+      check_case("ERR_FATAL without bridge SERR# Enable", msg_tlp(MR_ROOT, 8'h33, 8'd0, 0), LOCAL, LOC_MSG, NO_EVENT);
+      check_case("other message to the root without SERR# Enable", msg_tlp(MR_ROOT, 8'h7e, 8'd0, 0), 0, LOC_NONE,
+                 NO_EVENT);
+      settle();
+      cfg.bridge_serr_en[PORT] = 1'b1;
+      cfg.bridge_serr_en[0] = 1'b0;
+      check_case("ERR_COR without function 0 bridge SERR# Enable", msg_tlp(MR_ROOT, 8'h30, 8'd0, 0), LOCAL, LOC_MSG,
+                 NO_EVENT);
+      check_case("ERR_NONFATAL without function 0 bridge SERR# Enable", msg_tlp(MR_ROOT, 8'h31, 8'd0, 0), LOCAL,
+                 LOC_MSG, NO_EVENT);
     end
     settle();
   endtask

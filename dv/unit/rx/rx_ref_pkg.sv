@@ -32,6 +32,8 @@ package rx_ref_pkg;
     logic [NUM_PORTS-1:0] vc1_en;
     logic [NUM_PORTS-1:0] fwd_block;
     logic [NUM_PORTS-1:0] port_up;
+    logic [NUM_PORTS-1:0] serr_en;         // command register
+    logic [NUM_PORTS-1:0] bridge_serr_en;  // bridge control
   } cfg_t;
 
   // Message routing subfield, base specification
@@ -412,6 +414,15 @@ package rx_ref_pkg;
     case (tlp.msg_route)
       MR_ROOT: begin
         if (port != 0) dest = TO_PORT;
+        // ERR_COR needs both bridges' bridge-control SERR# Enable, ERR_NONFATAL and ERR_FATAL
+        // their command SERR# Enable too; otherwise the message ends in the switch.
+        if (port != 0 && tlp.msg_code inside {8'h30, 8'h31, 8'h33}) begin
+          if (!(cfg.bridge_serr_en[port] && cfg.bridge_serr_en[0]
+                && (tlp.msg_code == 8'h30 || (cfg.serr_en[port] && cfg.serr_en[0])))) begin
+            dest = TO_LOCAL;
+            op   = LOC_MSG;
+          end
+        end
       end
       MR_ID: begin
         // The upstream secondary bus is matched first
