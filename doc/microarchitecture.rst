@@ -425,7 +425,68 @@ register port, the local sink and the local source.
   record queue or of the completion queue will complete to port ``p``.
 - Routing registers are copied to ``cps_route_if`` through one register
   stage. The completion of a configuration write leaves the local source
-  only after the new value is in ``cps_route_if``.
+  only after the new value is in ``cps_route_if``. The copy includes the
+  SERR# Enable of every command register (``serr_en``) and bridge control
+  (``bridge_serr_en``), which route stage 1 of ``cps_rx`` reads for
+  received error messages.
+
+Messages
+~~~~~~~~
+
+``cps_cfg_msg`` holds everything that makes the switch send a message of
+its own. It offers one message at a time to the local source, which keeps
+it in a single message entry until the entry has been accepted. Handing a
+message to the entry is the point at which it is made.
+
+- Each function raises ``msg_set`` for ERR_COR, ERR_NONFATAL or ERR_FATAL
+  in the cycle in which it records an error that the reporting rules let
+  through. The AER unit applies the mask, the severity and the Device
+  Control and SERR# enables, and a downstream function also needs function
+  0's bridge-control SERR# Enable (and its command SERR# Enable for the two
+  uncorrectable kinds).
+- ``cps_cfg_msg`` keeps one pending flag per function and kind. A flag is
+  cleared when its message is handed to the entry. An error recorded in that
+  same cycle sets the flag again, so every error is followed by a message
+  that leaves after it.
+- The local sink reports every Assert_INTx, Deassert_INTx (local routing)
+  and PME_TO_Ack (gathered routing) that ends in it, with its code and
+  receiving port. Other messages are consumed as before.
+- The four wires of each downstream port are flops, cleared while the port
+  is not reported up. The upstream wires are an OR of the swizzled port
+  wires, and a fifth register per wire holds the state last sent. A wire
+  whose state differs from the last sent one requests a message, which
+  carries the current state and updates the last sent state at the handoff.
+  A change that is undone before the handoff therefore sends nothing.
+- PME_Turn_Off is seen when it is linked into the broadcast queue of port
+  0 (``up_voq``), which happens only once it has arrived good. The gather
+  then loads the set of downstream ports that are reported up. A port
+  leaves the set when a PME_TO_Ack arrives from it or when it stops being
+  reported up. An empty set adds one to a count of PME_TO_Ack owed upstream,
+  so a PME_Turn_Off with no port up is answered one cycle later. A second
+  PME_Turn_Off reloads the set. The count saturates at 3, which only a root
+  complex that repeats PME_Turn_Off without waiting for its answers can
+  reach.
+- The requests (three per function, four wires and the owed PME_TO_Ack) are
+  served round robin, so a wire that keeps toggling cannot starve the
+  error messages.
+- Every pending flag, wire, last sent state and the gather are reset by
+  ``pcie_rst_n``, that is by a core or a hot reset.
+
+The message entry is offered in its own candidate slot, the posted class of
+egress 0 on VC0. The completion queue and the UR records use the completion
+class, so a message passes completions that wait for credits and never holds
+one back. The message slot is withheld in the cycle of its own pop, as the
+other two heads are, and an accept of the posted class is always the
+message. A message is a one-beat TLP with a 4-dword header and no data, and
+its requester ID is taken at the handoff: the captured bus and device for
+function 0, INTx and PME_TO_Ack, and the upstream secondary bus with device
+``p - 1`` for function ``p``. The entry counts in ``local_queued[0]``.
+
+ERR_COR, ERR_NONFATAL and ERR_FATAL received on a downstream port are
+marked by the decode of ``cps_rx`` (``err_msg`` and ``err_uncor`` in
+``rx_dest_t``). Route stage 1 registers whether both bridges pass them, and
+route stage 2 sends a message that they stop to the local port as a
+consumed message instead of to port 0.
 
 Link-down flush
 ---------------

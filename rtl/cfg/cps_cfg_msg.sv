@@ -191,23 +191,23 @@ module cps_cfg_msg
 
   assign upstream_id = {captured_bus, captured_dev, 3'b000};
 
+  // The pick is one-hot, so the fields are an OR of the picked request's fields.
   always_comb begin
-    msg.code         = CODE_PME_TO_ACK;
-    msg.routing      = MSG_GATHERED;
-    msg.requester_id = upstream_id;
+    msg.code         = pick[ACK_REQ] ? CODE_PME_TO_ACK : '0;
+    msg.routing      = pick[ACK_REQ] ? MSG_GATHERED : '0;
+    msg.requester_id = (pick[ACK_REQ] || pick[INTX_REQ+:NUM_INTX] != '0) ? upstream_id : '0;
     for (int port = 0; port < NUM_PORTS; port++) begin
       for (int kind = 0; kind < NUM_ERR_MSG; kind++) begin
         if (pick[port*NUM_ERR_MSG+kind]) begin
-          msg.code         = err_code(kind);
-          msg.routing      = MSG_TO_ROOT;
-          msg.requester_id = (port == 0) ? upstream_id : {upstream_sec_bus, 5'(port - 1), 3'b000};
+          msg.code         = msg.code | err_code(kind);
+          msg.requester_id = msg.requester_id | ((port == 0) ? upstream_id : {upstream_sec_bus, 5'(port - 1), 3'b000});
         end
       end
     end
     for (int line = 0; line < NUM_INTX; line++) begin
       if (pick[INTX_REQ+line]) begin
-        msg.code    = (up_wire[line] ? CODE_ASSERT_INTA : CODE_DEASSERT_INTA) + 8'(line);
-        msg.routing = MSG_LOCAL;
+        msg.code    = msg.code | ((up_wire[line] ? CODE_ASSERT_INTA : CODE_DEASSERT_INTA) + 8'(line));
+        msg.routing = msg.routing | MSG_LOCAL;
       end
     end
   end

@@ -148,8 +148,16 @@ fail `make test`. The list below also holds what is not built or not run.
   injection control, no containment of the ingress port, and the egress
   unit's own detections are not reported as events. No test injects a parity
   error or corrupts a buffer RAM yet.
-- The switch's own error messages, INTx collapse, PME_TO_Ack gathering and
-  the action on PME_Turn_Off are not built. These messages are consumed.
+- The reference model of the top-level testbench does not yet know the
+  switch's own messages or the SERR# rule for received error messages. The
+  testbench leaves every SERR# Enable clear, so the ERR_COR that its random
+  traffic sends from downstream ports now ends in the switch and the model
+  reports it lost. `smoke`, `routing`, `random`, `resets`, `d3hot`,
+  `flush_return`, `flush_stall`, `power`, `reset_each` and `tx_stall` fail
+  for that reason in the small build, and `routing` also sees the
+  Assert_INTx and Deassert_INTx that the switch sends for the INTx messages
+  of its traffic. With the forwarding rule disabled by hand, the six of
+  them that were tried pass.
 - Mutants: 26 rows remain after four rows' lines were removed by the egress
   rewrite, and the next draw adds rows. Of them 17 are killed. Two are
   proved equivalent (`dv/mutants/prove.py`). Two crossbar rows survive the
