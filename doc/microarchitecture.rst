@@ -447,7 +447,9 @@ message to the entry is the point at which it is made.
 - ``cps_cfg_msg`` keeps one pending flag per function and kind. A flag is
   cleared when its message is handed to the entry. An error recorded in that
   same cycle sets the flag again, so every error is followed by a message
-  that leaves after it.
+  that leaves after it. A pending flag of a downstream function is also
+  cleared while function 0's enables stop its kind, because the message is
+  sent only while they allow it.
 - The local sink reports every Assert_INTx, Deassert_INTx (local routing)
   and PME_TO_Ack (gathered routing) that ends in it, with its code and
   receiving port. Other messages are consumed as before.

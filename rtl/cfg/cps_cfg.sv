@@ -353,6 +353,8 @@ module cps_cfg
       .pcie_rst_n      (pcie_rst_n),
       .port_up         (port_up),
       .err_set         (err_msg_set),
+      .upstream_serr_en       (func_serr_en[0]),
+      .upstream_bridge_serr_en(func_bridge_serr_en[0]),
       .rx_msg_valid    (rx_msg_valid),
       .rx_msg_code     (rx_msg_code),
       .rx_msg_port     (rx_msg_port),

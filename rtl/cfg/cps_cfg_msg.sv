@@ -10,6 +10,8 @@ module cps_cfg_msg
 
     // ERRORS RECORDED WHILE THEIR MESSAGE IS ALLOWED
     input logic [NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_set,
+    input logic                                  upstream_serr_en,         // function 0's command
+    input logic                                  upstream_bridge_serr_en,  // and bridge control
 
     // MESSAGES RECEIVED
     input logic              rx_msg_valid,  // INTx or PME_TO_Ack ended in the local sink
@@ -42,17 +44,29 @@ module cps_cfg_msg
 
   // PENDING ERROR MESSAGES
   // An error recorded in the cycle of the handoff sets its flag again, so every error is
-  // followed by a message that leaves after it.
+  // followed by a message that leaves after it. The messages of functions 1 and up are dropped
+  // while function 0's SERR# enables stop them.
   logic [NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_pending_q;
   logic [NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_taken;
+  logic [NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_stopped;
+  logic [NUM_ERR_MSG-1:0]                downstream_stopped;
 
   assign err_taken = handoff ? pick[ERR_REQS-1:0] : '0;
+
+  always_comb begin
+    downstream_stopped                   = '0;
+    downstream_stopped[ERR_MSG_COR]      = !upstream_bridge_serr_en;
+    downstream_stopped[ERR_MSG_NONFATAL] = !(upstream_bridge_serr_en && upstream_serr_en);
+    downstream_stopped[ERR_MSG_FATAL]    = !(upstream_bridge_serr_en && upstream_serr_en);
+    err_stopped                          = {NUM_PORTS{downstream_stopped}};
+    err_stopped[0]                       = '0;
+  end
 
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin
       err_pending_q <= '0;
     end else begin
-      err_pending_q <= (err_pending_q & ~err_taken) | err_set;
+      err_pending_q <= ((err_pending_q & ~err_taken) | err_set) & ~err_stopped;
     end
   end
 

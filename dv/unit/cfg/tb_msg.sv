@@ -23,6 +23,7 @@ module tb_cfg_msg;
   int merged_errors;
   int dropped_wires;
   int turn_offs_at_once;
+  int stopped_messages;
 
   // CLOCK AND RESET
   logic clk = 1'b0;
@@ -33,6 +34,8 @@ module tb_cfg_msg;
   // DESIGN UNDER TEST
   logic [NUM_PORTS-1:0]                  port_up;
   logic [NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_set;
+  logic                                  up_serr;
+  logic                                  up_bridge_serr;
   logic                                  rx_msg_valid;
   logic [          7:0]                  rx_msg_code;
   logic [   PORT_W-1:0]                  rx_msg_port;
@@ -49,6 +52,8 @@ module tb_cfg_msg;
       .pcie_rst_n      (pcie_rst_n),
       .port_up         (port_up),
       .err_set         (err_set),
+      .upstream_serr_en       (up_serr),
+      .upstream_bridge_serr_en(up_bridge_serr),
       .rx_msg_valid    (rx_msg_valid),
       .rx_msg_code     (rx_msg_code),
       .rx_msg_port     (rx_msg_port),
@@ -158,6 +163,12 @@ module tb_cfg_msg;
           if (owed_err[func][kind]) merged_errors++;
           owed_err[func][kind] = 1'b1;
         end
+        // Function 0's bridge-control SERR# Enable passes the other functions' messages, and its
+        // command SERR# Enable too for ERR_NONFATAL and ERR_FATAL; otherwise they are dropped.
+        if (func != 0 && owed_err[func][kind] && (!up_bridge_serr || (kind != 0 && !up_serr))) begin
+          owed_err[func][kind] = 1'b0;
+          stopped_messages++;
+        end
       end
     end
 
@@ -236,6 +247,10 @@ module tb_cfg_msg;
     if (owed_acks < MAX_OWED_ACKS - 1 && chance(turn_off_tenths)) turn_off = 1'b1;
     for (int port = 1; port < NUM_PORTS; port++) begin
       if (chance(3)) port_up[port] = !port_up[port];
+    end
+    if (chance(5)) begin
+      up_serr = chance(800);
+      up_bridge_serr = chance(800);
     end
     if (chance(2)) begin
       captured_bus = 8'($urandom);
@@ -380,6 +395,8 @@ module tb_cfg_msg;
     errors = 0;
     cycle = 0;
     port_up = '1;
+    up_serr = 1'b1;
+    up_bridge_serr = 1'b1;
     captured_bus = 8'h5A;
     captured_dev = 5'h03;
     upstream_sec_bus = 8'h21;
@@ -409,8 +426,9 @@ module tb_cfg_msg;
              sent_err[0], sent_err[1], sent_err[2], sent_assert, sent_deassert, sent_ack);
     $display("errors merged into a pending message %0d, wires cleared by a port going down %0d, answers at once %0d",
              merged_errors, dropped_wires, turn_offs_at_once);
+    $display("messages dropped by function 0's SERR# enables %0d", stopped_messages);
     if (sent_err[0] == 0 || sent_err[1] == 0 || sent_err[2] == 0 || sent_assert == 0 || sent_deassert == 0
-        || sent_ack == 0 || merged_errors == 0 || dropped_wires == 0) begin
+        || sent_ack == 0 || merged_errors == 0 || dropped_wires == 0 || stopped_messages == 0) begin
       fail("a kind of message or case never occurred");
     end
     if (errors == 0) $display("cps_cfg_msg: PASSED");
