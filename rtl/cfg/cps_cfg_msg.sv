@@ -10,8 +10,8 @@ module cps_cfg_msg
 
     // ERRORS RECORDED WHILE THEIR MESSAGE IS ALLOWED
     input logic [NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_set,
-    input logic                                  upstream_serr_en,         // function 0's command
-    input logic                                  upstream_bridge_serr_en,  // and bridge control
+    input logic                                  upstream_serr_en,        // function 0's command
+    input logic                                  upstream_bridge_serr_en, // and bridge control
 
     // MESSAGES RECEIVED
     input logic              rx_msg_valid,  // INTx or PME_TO_Ack ended in the local sink
@@ -46,10 +46,10 @@ module cps_cfg_msg
   // An error recorded in the cycle of the handoff sets its flag again, so every error is
   // followed by a message that leaves after it. The messages of functions 1 and up are dropped
   // while function 0's SERR# enables stop them.
-  logic [NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_pending_q;
-  logic [NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_taken;
-  logic [NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_stopped;
-  logic [NUM_ERR_MSG-1:0]                downstream_stopped;
+  logic [  NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_pending_q;
+  logic [  NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_taken;
+  logic [  NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_stopped;
+  logic [NUM_ERR_MSG-1:0]                  downstream_stopped;
 
   assign err_taken = handoff ? pick[ERR_REQS-1:0] : '0;
 
@@ -179,10 +179,10 @@ module cps_cfg_msg
   assign req[INTX_REQ+:NUM_INTX] = up_wire ^ sent_q;
   assign req[ACK_REQ]            = ack_count_q != '0;
 
-  assign after      = req & ~(next_q - REQS'(1));
-  assign candidates = (|after) ? after : req;
-  assign pick       = candidates & (~candidates + REQS'(1));
-  assign msg_valid  = |req;
+  assign after                   = req & ~(next_q - REQS'(1));
+  assign candidates              = (|after) ? after : req;
+  assign pick                    = candidates & (~candidates + REQS'(1));
+  assign msg_valid               = |req;
 
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin

@@ -5,8 +5,14 @@ module tb_cfg_func;
 
   // Figures of the specification, kept apart from the design's package
   localparam int NUM_KINDS = 6;
-  localparam err_kind_e KINDS[NUM_KINDS] = '{EV_MALFORMED, EV_UR, EV_RX_OVERFLOW, EV_POISONED, EV_UNEXP_CPL,
-                                             EV_INTERNAL};
+  localparam err_kind_e KINDS[NUM_KINDS] = '{
+      EV_MALFORMED,
+      EV_UR,
+      EV_RX_OVERFLOW,
+      EV_POISONED,
+      EV_UNEXP_CPL,
+      EV_INTERNAL
+  };
   localparam int AER_BIT[NUM_KINDS] = '{18, 20, 17, 12, 16, 22};
   localparam logic [31:0] IMPLEMENTED = (32'h1 << 12) | (32'h1 << 16) | (32'h1 << 17) | (32'h1 << 18)
       | (32'h1 << 20) | (32'h1 << 22);
@@ -29,13 +35,13 @@ module tb_cfg_func;
   always #1 clk = ~clk;
 
   // TWO FUNCTIONS, the upstream one and a downstream one
-  logic                      acc_valid;
-  reg_access_t               acc;
-  cfg_event_t                events     [SOURCES];
-  logic                      up_serr;
-  logic                      up_bridge_serr;
-  logic        [        2:0] msg_set    [2];
-  logic        [       31:0] rdata      [2];
+  logic               acc_valid;
+  reg_access_t        acc;
+  cfg_event_t         events         [SOURCES];
+  logic               up_serr;
+  logic               up_bridge_serr;
+  logic        [ 2:0] msg_set        [      2];
+  logic        [31:0] rdata          [      2];
 
   for (genvar index = 0; index < 2; index++) begin : g_func
     logic [7:0] captured_bus;
@@ -88,12 +94,12 @@ module tb_cfg_func;
   task automatic write_reg(int func, logic [9:0] addr, logic [31:0] data);
     @(negedge clk);
     acc_valid = 1'b1;
-    acc.func = FUNC_W'(func);
-    acc.addr = addr;
+    acc.func  = FUNC_W'(func);
+    acc.addr  = addr;
     acc.write = 1'b1;
     acc.wdata = data;
-    acc.strb = 4'hF;
-    acc.apb = 1'b1;
+    acc.strb  = 4'hF;
+    acc.apb   = 1'b1;
     @(negedge clk);
     acc_valid = 1'b0;
     acc.write = 1'b0;
@@ -129,8 +135,8 @@ module tb_cfg_func;
       bit masked;
       if (!valid[source]) continue;
       aer_bit = AER_BIT[kind_index[source]];
-      severe = ue_severity[func][aer_bit];
-      masked = ue_mask[func][aer_bit];
+      severe  = ue_severity[func][aer_bit];
+      masked  = ue_mask[func][aer_bit];
       if (aer_bit == 12 && !severe) begin
         if (!ce_mask[func] && report_en[func][0]) result[0] = 1'b1;
       end else if (!masked && !(aer_bit == 20 && !severe && !report_en[func][3])) begin
@@ -153,10 +159,10 @@ module tb_cfg_func;
       @(negedge clk);
       valid = SOURCES'($urandom) & SOURCES'($urandom);
       for (int source = 0; source < SOURCES; source++) begin
-        kind_index[source] = $urandom % NUM_KINDS;
+        kind_index[source]   = $urandom % NUM_KINDS;
         events[source].valid = valid[source];
-        events[source].kind = KINDS[kind_index[source]];
-        events[source].hdr = {4{$urandom}};
+        events[source].kind  = KINDS[kind_index[source]];
+        events[source].hdr   = {4{$urandom}};
       end
       #0.5;
       for (int func = 0; func < 2; func++) begin
@@ -197,7 +203,8 @@ module tb_cfg_func;
 
     $display("checks %0d; messages expected in function 0: %0d %0d %0d, function 1: %0d %0d %0d", checks, seen[0][0],
              seen[0][1], seen[0][2], seen[1][0], seen[1][1], seen[1][2]);
-    foreach (seen[func, kind]) if (seen[func][kind] == 0) begin
+    foreach (seen[func, kind])
+    if (seen[func][kind] == 0) begin
       errors++;
       $error("function %0d never had a message of kind %0d to send", func, kind);
     end

@@ -48,22 +48,22 @@ module tb_cfg_msg;
   logic                                  msg_ready;
 
   cps_cfg_msg u_dut (
-      .clk             (clk),
-      .pcie_rst_n      (pcie_rst_n),
-      .port_up         (port_up),
-      .err_set         (err_set),
+      .clk                    (clk),
+      .pcie_rst_n             (pcie_rst_n),
+      .port_up                (port_up),
+      .err_set                (err_set),
       .upstream_serr_en       (up_serr),
       .upstream_bridge_serr_en(up_bridge_serr),
-      .rx_msg_valid    (rx_msg_valid),
-      .rx_msg_code     (rx_msg_code),
-      .rx_msg_port     (rx_msg_port),
-      .turn_off        (turn_off),
-      .captured_bus    (captured_bus),
-      .captured_dev    (captured_dev),
-      .upstream_sec_bus(upstream_sec_bus),
-      .msg_valid       (msg_valid),
-      .msg             (msg),
-      .msg_ready       (msg_ready)
+      .rx_msg_valid           (rx_msg_valid),
+      .rx_msg_code            (rx_msg_code),
+      .rx_msg_port            (rx_msg_port),
+      .turn_off               (turn_off),
+      .captured_bus           (captured_bus),
+      .captured_dev           (captured_dev),
+      .upstream_sec_bus       (upstream_sec_bus),
+      .msg_valid              (msg_valid),
+      .msg                    (msg),
+      .msg_ready              (msg_ready)
   );
 
   function automatic void fail(string text);
@@ -101,7 +101,7 @@ module tb_cfg_msg;
     foreach (down_wire[port, line]) down_wire[port][line] = 1'b0;
     foreach (last_sent[line]) last_sent[line] = 1'b0;
     foreach (answer_due[port]) answer_due[port] = 1'b0;
-    waiting = 1'b0;
+    waiting   = 1'b0;
     owed_acks = 0;
   endfunction
 
@@ -111,8 +111,9 @@ module tb_cfg_msg;
     matched = 1'b0;
     for (int func = 0; func < NUM_PORTS; func++) begin
       for (int kind = 0; kind < KINDS; kind++) begin
-        if (msg.code == ERR_CODE[kind] && msg.requester_id == function_id(func) && owed_err[func][kind]
-            && msg.routing == 3'b000 && !matched) begin
+        if (msg.code == ERR_CODE[kind] && msg.requester_id == function_id(
+                func
+            ) && owed_err[func][kind] && msg.routing == 3'b000 && !matched) begin
           matched = 1'b1;
           owed_err[func][kind] = 1'b0;
           sent_err[kind]++;
@@ -149,8 +150,7 @@ module tb_cfg_msg;
       end
     end
     if (!matched && !(msg.code[7:3] == 5'b00100 || msg.code == ACK_CODE)) begin
-      fail($sformatf("message %h from %h with routing %0d that nothing owes", msg.code, msg.requester_id,
-                     msg.routing));
+      fail($sformatf("message %h from %h with routing %0d that nothing owes", msg.code, msg.requester_id, msg.routing));
     end
   endtask
 
@@ -233,8 +233,8 @@ module tb_cfg_msg;
 
   task automatic random_cycle(int err_tenths, int msg_tenths, int turn_off_tenths, int ready_tenths);
     idle_inputs();
-    if (chance(err_tenths)) err_set[$urandom % NUM_PORTS][$urandom % KINDS] = 1'b1;
-    if (chance(err_tenths / 4)) err_set[$urandom % NUM_PORTS] = NUM_ERR_MSG'($urandom);
+    if (chance(err_tenths)) err_set[$urandom%NUM_PORTS][$urandom%KINDS] = 1'b1;
+    if (chance(err_tenths / 4)) err_set[$urandom%NUM_PORTS] = NUM_ERR_MSG'($urandom);
     if (chance(msg_tenths)) begin
       rx_msg_valid = 1'b1;
       rx_msg_port  = PORT_W'($urandom % NUM_PORTS);
@@ -341,14 +341,14 @@ module tb_cfg_msg;
     @(negedge clk);
     idle_inputs();
     msg_ready = 1'b1;
-    port_up = NUM_PORTS'(1);
-    turn_off = 1'b1;
+    port_up   = NUM_PORTS'(1);
+    turn_off  = 1'b1;
     @(negedge clk);
     idle_inputs();
     repeat (3) @(negedge clk);
     if (sent_ack == 0) fail("no PME_TO_Ack after a PME_Turn_Off with no port up");
 
-    port_up = '1;
+    port_up  = '1;
     turn_off = 1'b1;
     @(negedge clk);
     idle_inputs();
@@ -422,8 +422,9 @@ module tb_cfg_msg;
       if (phase == 2) reset_unit();
     end
 
-    $display("messages: ERR_COR %0d, ERR_NONFATAL %0d, ERR_FATAL %0d, Assert_INTx %0d, Deassert_INTx %0d, PME_TO_Ack %0d",
-             sent_err[0], sent_err[1], sent_err[2], sent_assert, sent_deassert, sent_ack);
+    $display(
+        "messages: ERR_COR %0d, ERR_NONFATAL %0d, ERR_FATAL %0d, Assert_INTx %0d, Deassert_INTx %0d, PME_TO_Ack %0d",
+        sent_err[0], sent_err[1], sent_err[2], sent_assert, sent_deassert, sent_ack);
     $display("errors merged into a pending message %0d, wires cleared by a port going down %0d, answers at once %0d",
              merged_errors, dropped_wires, turn_offs_at_once);
     $display("messages dropped by function 0's SERR# enables %0d", stopped_messages);

@@ -156,8 +156,8 @@ fail `make test`. The list below also holds what is not built or not run.
   `flush_return`, `flush_stall`, `power`, `reset_each` and `tx_stall` fail
   for that reason in the small build, and `routing` also sees the
   Assert_INTx and Deassert_INTx that the switch sends for the INTx messages
-  of its traffic. With the forwarding rule disabled by hand, the six of
-  them that were tried pass.
+  of its traffic. With the forwarding rule disabled by hand, all of them
+  but `routing` passed, and `routing` failed only on those INTx messages.
 - Mutants: 26 rows remain after four rows' lines were removed by the egress
   rewrite, and the next draw adds rows. Of them 17 are killed. Two are
   proved equivalent (`dv/mutants/prove.py`). Two crossbar rows survive the
