@@ -4,8 +4,8 @@ Test plan
 The block is checked at two levels. The top-level testbench drives every port
 with a behavioural data link layer and link partner, and compares every TLP
 that leaves with the transaction-level reference model. The units with the
-most state (receive, buffer, ordering, crossbar, schedule tables) also have a
-testbench of their own. ``make test BUILD=small|large SEED=n`` runs all of
+most state (receive, buffer, ordering, crossbar, schedule tables, messages)
+also have a testbench of their own. ``make test BUILD=small|large SEED=n`` runs all of
 them, with the top-level design started from a random register state drawn
 from ``SEED``.
 
@@ -268,26 +268,33 @@ order_ido_summary   two posted TLPs with different requester IDs, then an
 Unit tests
 ----------
 
-======= ===================================================================
-unit    checks
-======= ===================================================================
-rx      decode, checks, routing tables, events, credits, against rules
-        written in the testbench
-buf     random TLPs through both VCs, cut-through and store-and-forward,
-        nullify and errors, stream back-pressure, against a queue model
-ord     ordering against a reference of the ordering table, with broadcasts
-        and killed heads
-xbar    grant and accept, back-pressure, parity actions, source reset, and
-        the matching's throughput with the real arbiter and egress unit
-tas     slot-table commit timing, look-ahead and guard band against a
-        reference schedule, one egress with its arbiter against a modelled
-        crossbar and link, and weighted round-robin grant shares
-pm      idle timing, refusal near a slot on the egress, on a named ingress
-        and at a near horizon, the upstream rule, D3hot, port and core
-        resets in L1, the registers, and the receive clock enable, checked
-        every cycle against rules written in the testbench, and a register
-        behind the clock gate model
-======= ===================================================================
+======== ===================================================================
+unit     checks
+======== ===================================================================
+rx       decode, checks, routing tables, events, credits, against rules
+         written in the testbench
+buf      random TLPs through both VCs, cut-through and store-and-forward,
+         nullify and errors, stream back-pressure, against a queue model
+ord      ordering against a reference of the ordering table, with broadcasts
+         and killed heads
+xbar     grant and accept, back-pressure, parity actions, source reset, and
+         the matching's throughput with the real arbiter and egress unit
+tas      slot-table commit timing, look-ahead and guard band against a
+         reference schedule, one egress with its arbiter against a modelled
+         crossbar and link, and weighted round-robin grant shares
+pm       idle timing, refusal near a slot on the egress, on a named ingress
+         and at a near horizon, the upstream rule, D3hot, port and core
+         resets in L1, the registers, and the receive clock enable, checked
+         every cycle against rules written in the testbench, and a register
+         behind the clock gate model
+cfg_msg  the message unit under random errors, INTx, PME_TO_Ack, port
+         changes, SERR# changes and back-pressure, and directed cases for the
+         INTx swizzle, an undone change and the restarted gather, against a
+         reference of owed messages, wire states and answers
+cfg_func the ERR_COR, ERR_NONFATAL and ERR_FATAL that two functions send
+         for random events under random mask, severity, Device Control and
+         SERR# settings, against the specification's table
+======== ===================================================================
 
 Verilator runs
 --------------
@@ -352,7 +359,9 @@ it needs lands.
   register file's instance and word layout, which the microarchitecture
   notes do not give yet.
 - Every AER error with its header log; error messages; INTx collapse;
-  PME_Turn_Off and PME_TO_Ack.
+  PME_Turn_Off and PME_TO_Ack. The two ``cfg`` unit tests cover the
+  message unit and the reporting rules, but nothing checks these messages at
+  the pins yet.
 - L1 refused because the look-ahead's horizon lies within the L1 window.
 - A slow ingress cutting through to an egress whose buffer holds exactly
   the stream's remaining beats, with a protected slot just after the guard
