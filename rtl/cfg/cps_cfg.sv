@@ -218,13 +218,13 @@ module cps_cfg
   );
 
   // FUNCTIONS
-  logic [NUM_PORTS-1:0][31:0] func_rdata;
-  logic [NUM_PORTS-1:0]       uncorr_pulse;
-  logic [NUM_PORTS-1:0]       corr_pulse;
-  logic [NUM_PORTS-1:0]       internal_pulse;
-  logic [NUM_PORTS-1:0]       func_sec_bus_reset;
+  logic [NUM_PORTS-1:0][           31:0] func_rdata;
+  logic [NUM_PORTS-1:0]                  uncorr_pulse;
+  logic [NUM_PORTS-1:0]                  corr_pulse;
+  logic [NUM_PORTS-1:0]                  internal_pulse;
+  logic [NUM_PORTS-1:0]                  func_sec_bus_reset;
   logic [NUM_PORTS-1:0][NUM_ERR_MSG-1:0] err_msg_set;
-  logic [         31:0]       vendor_rdata;
+  logic [         31:0]                  vendor_rdata;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_func
     cfg_event_t events[NUM_EVENT_SRC];
@@ -252,29 +252,29 @@ module cps_cfg
         .VENDOR_ID(VENDOR_ID),
         .DEVICE_ID(DEVICE_ID)
     ) u_func (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .pcie_rst_n    (pcie_rst_n),
-        .acc_valid     (acc_valid),
-        .acc           (acc),
-        .rdata         (func_rdata[port]),
-        .capture       (capture),
-        .capture_bus   (capture_bus),
-        .capture_dev   (capture_dev),
-        .captured_bus  (captured_bus[port]),
-        .captured_dev  (captured_dev[port]),
-        .link_state    (link_state[port]),
-        .events        (events),
+        .clk                    (clk),
+        .rst_n                  (rst_n),
+        .pcie_rst_n             (pcie_rst_n),
+        .acc_valid              (acc_valid),
+        .acc                    (acc),
+        .rdata                  (func_rdata[port]),
+        .capture                (capture),
+        .capture_bus            (capture_bus),
+        .capture_dev            (capture_dev),
+        .captured_bus           (captured_bus[port]),
+        .captured_dev           (captured_dev[port]),
+        .link_state             (link_state[port]),
+        .events                 (events),
         .upstream_serr_en       (func_serr_en[0]),
         .upstream_bridge_serr_en(func_bridge_serr_en[0]),
-        .bridge        (func_bridge[port]),
-        .sec_bus_reset (func_sec_bus_reset[port]),
-        .uncorr_pulse  (uncorr_pulse[port]),
-        .corr_pulse    (corr_pulse[port]),
-        .internal_pulse(internal_pulse[port]),
-        .serr_en       (func_serr_en[port]),
-        .bridge_serr_en(func_bridge_serr_en[port]),
-        .msg_set       (err_msg_set[port])
+        .bridge                 (func_bridge[port]),
+        .sec_bus_reset          (func_sec_bus_reset[port]),
+        .uncorr_pulse           (uncorr_pulse[port]),
+        .corr_pulse             (corr_pulse[port]),
+        .internal_pulse         (internal_pulse[port]),
+        .serr_en                (func_serr_en[port]),
+        .bridge_serr_en         (func_bridge_serr_en[port]),
+        .msg_set                (err_msg_set[port])
     );
   end
 
@@ -349,22 +349,22 @@ module cps_cfg
   end
 
   cps_cfg_msg u_msg (
-      .clk             (clk),
-      .pcie_rst_n      (pcie_rst_n),
-      .port_up         (port_up),
-      .err_set         (err_msg_set),
+      .clk                    (clk),
+      .pcie_rst_n             (pcie_rst_n),
+      .port_up                (port_up),
+      .err_set                (err_msg_set),
       .upstream_serr_en       (func_serr_en[0]),
       .upstream_bridge_serr_en(func_bridge_serr_en[0]),
-      .rx_msg_valid    (rx_msg_valid),
-      .rx_msg_code     (rx_msg_code),
-      .rx_msg_port     (rx_msg_port),
-      .turn_off        (turn_off_q),
-      .captured_bus    (captured_bus[0]),
-      .captured_dev    (captured_dev[0]),
-      .upstream_sec_bus(func_bridge[0].sec_bus),
-      .msg_valid       (msg_valid),
-      .msg             (msg),
-      .msg_ready       (msg_ready)
+      .rx_msg_valid           (rx_msg_valid),
+      .rx_msg_code            (rx_msg_code),
+      .rx_msg_port            (rx_msg_port),
+      .turn_off               (turn_off_q),
+      .captured_bus           (captured_bus[0]),
+      .captured_dev           (captured_dev[0]),
+      .upstream_sec_bus       (func_bridge[0].sec_bus),
+      .msg_valid              (msg_valid),
+      .msg                    (msg),
+      .msg_ready              (msg_ready)
   );
 
   // LOCAL SOURCE

@@ -20,19 +20,19 @@ module cps_cfg_aer
     output logic [          31:0] rdata,
 
     // MESSAGE ENABLES
-    input logic [3:0] report_en,    // UR, fatal, non-fatal, correctable reporting enables
+    input logic [3:0] report_en,     // UR, fatal, non-fatal, correctable reporting enables
     input logic       serr_en,
-    input logic       cor_passes,   // the upstream bridge passes ERR_COR of this function
-    input logic       uncor_passes, // and ERR_NONFATAL and ERR_FATAL
+    input logic       cor_passes,    // the upstream bridge passes ERR_COR of this function
+    input logic       uncor_passes,  // and ERR_NONFATAL and ERR_FATAL
 
     // RECORDED ERRORS
     output logic                   set_correctable,
-    output logic set_nonfatal,
-    output logic set_fatal,
-    output logic set_unsupported,
-    output logic set_parity,
-    output logic uncorr_pulse,
-    output logic corr_pulse,
+    output logic                   set_nonfatal,
+    output logic                   set_fatal,
+    output logic                   set_unsupported,
+    output logic                   set_parity,
+    output logic                   uncorr_pulse,
+    output logic                   corr_pulse,
     output logic                   internal_pulse,
     output logic [NUM_ERR_MSG-1:0] msg_set
 );

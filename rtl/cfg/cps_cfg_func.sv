@@ -32,14 +32,14 @@ module cps_cfg_func
     input logic upstream_bridge_serr_en,
 
     // OUTPUTS
-    output cps_bridge_cfg_t bridge,
-    output logic            sec_bus_reset,
-    output logic            uncorr_pulse,
-    output logic            corr_pulse,
-    output logic            internal_pulse,
-    output logic            serr_en,
-    output logic            bridge_serr_en,
-    output logic [NUM_ERR_MSG-1:0] msg_set
+    output cps_bridge_cfg_t                   bridge,
+    output logic                              sec_bus_reset,
+    output logic                              uncorr_pulse,
+    output logic                              corr_pulse,
+    output logic                              internal_pulse,
+    output logic                              serr_en,
+    output logic                              bridge_serr_en,
+    output logic            [NUM_ERR_MSG-1:0] msg_set
 );
 
   localparam logic [3:0] PORT_TYPE = (PORT == 0) ? 4'h5 : 4'h6;

@@ -154,7 +154,7 @@ fail `make test`. The list below also holds what is not built or not run.
   traffic sends from downstream ports now ends in the switch and the model
   reports it lost. `smoke`, `routing`, `random`, `resets`, `d3hot`,
   `flush_return`, `flush_stall`, `power`, `reset_each` and `tx_stall` fail
-  for that reason in the small build, and `routing` also sees the
+  for that reason in both builds, and `routing` also sees the
   Assert_INTx and Deassert_INTx that the switch sends for the INTx messages
   of its traffic. With the forwarding rule disabled by hand, all of them
   but `routing` passed, and `routing` failed only on those INTx messages.
