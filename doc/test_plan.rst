@@ -46,7 +46,12 @@ window_rewrite   windows and bus ranges rewritten from the link and from APB
 nullify          nullify before and after cut-through, and a replay on the
                  credits of a nullified TLP whose space is still held
 length_error     early and late eop, before and after cut-through
-header_flood     header-only TLPs one per cycle into a full buffer
+header_flood     header-only TLPs one per cycle into a full buffer; then every
+                 other port floods egress 1, whose partner gives unlimited
+                 header credit, with reads, then messages, then completions
+                 without data; fails in any cycle without a TLP at its pins
+                 once it has held 8 TLPs a port for 16 cycles, and reports
+                 the rate of each class
 credit_race      two ingresses racing for the last credit of an egress, one
                  NPH credit with reads granted back to back
 broadcast        a broadcast between posted writes to each downstream port

@@ -1507,6 +1507,124 @@ module tb_tests
     for (int index = 0; index < 30; index++) send(2, header_only(2, 1, index, index, 6));
     repeat (300) @(negedge clk);
     tx_ready_pct[1] = 100;
+    wait_quiet();
+
+    // Rate of each class into egress 1, whose partner gives unlimited header credit
+    for (int kind = 0; kind < 3; kind++) flood_rate(1, kind, 3000);
+  endtask
+
+  // FLOOD RATE
+  // Every other port sends header-only TLPs of one class to the egress. While the switch
+  // holds at least FLOOD_LOADED of them, every cycle after the first FLOOD_SETTLE such
+  // cycles must end one at the egress's pins. The threshold covers the receive pipeline
+  // of every source, so the rest are queued.
+  localparam int FLOOD_LOADED = 8 * NUM_PORTS;
+  localparam int FLOOD_SETTLE = 16;
+
+  task automatic flood_feed(input int source, input int egress, input int kind);
+    int count;
+    count = 0;
+    traffic_streams++;
+    while (!traffic_stop) begin
+      @(negedge clk);
+      while (rx_queue[source].size() < 4) begin
+        tlp_t tlp;
+        tlp = header_only(source, egress, kind, count % CFG_TAG_FIRST, 0);
+        if (kind == 0) tlp.dw[2] = int'(mem_base(egress)) + 'h10_0000 + 4 * (count % 'h4_0000);
+        send(source, tlp);
+        count++;
+      end
+    end
+    traffic_streams--;
+  endtask
+
+  // An int index of a per-port array leaves its upper bits unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic longint taken_by_others(input int egress);
+    longint total;
+    total = 0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port != egress) total += rx_tlps[port];
+    end
+    return total;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  task automatic flood_rate(input int egress, input int kind, input int window);
+    string name;
+    longint taken_base;
+    longint left_base;
+    longint left_start;
+    longint left_before;
+    longint measured;
+    longint missed;
+    longint first_miss;
+    int loaded_run;
+    int longest_gap;
+    int gap;
+    longint backlog_max;
+    longint backlog_sum;
+    backlog_max = 0;
+    backlog_sum = 0;
+    name = (kind == 0) ? "NP" : (kind == 1) ? "P" : "Cpl";
+    // The switch is empty here, so the counts from now give what it holds for the egress
+    taken_base = taken_by_others(egress);
+    left_base = tx_tlps[egress];
+    traffic_stop = 1'b0;
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (port == egress) continue;
+      fork
+        automatic int source = port;
+        flood_feed(source, egress, kind);
+      join_none
+    end
+    repeat (300) @(negedge clk);
+    left_start = tx_tlps[egress];
+    left_before = left_start;
+    measured = 0;
+    missed = 0;
+    first_miss = -1;
+    loaded_run = 0;
+    longest_gap = 0;
+    gap = 0;
+    repeat (window) begin
+      longint backlog;
+      bit loaded;
+      backlog = taken_by_others(egress) - taken_base - (tx_tlps[egress] - left_base);
+      loaded = backlog >= FLOOD_LOADED;
+      if (backlog > backlog_max) backlog_max = backlog;
+      backlog_sum += backlog;
+      @(negedge clk);
+      loaded_run = loaded ? loaded_run + 1 : 0;
+      if (tx_tlps[egress] != left_before) gap = 0;
+      else gap++;
+      if (gap > longest_gap) longest_gap = gap;
+      if (loaded_run > FLOOD_SETTLE) begin
+        measured++;
+        if (tx_tlps[egress] == left_before) begin
+          missed++;
+          if (first_miss < 0) first_miss = cycle;
+        end
+      end
+      left_before = tx_tlps[egress];
+    end
+    stop_traffic();
+    $display("RESULT header_flood_rate=%0.3f TLPs a cycle class=%s egress=%0d over %0d cycles", real'(
+             left_before - left_start) / real'(window), name, egress, window);
+    $display("STAT header_flood %s: %0d cycles with a loaded queue, %0d without a TLP, longest gap %0d cycles", name,
+             measured, missed, longest_gap);
+    $display("STAT header_flood %s: TLPs held for the egress, at most %0d, %0.1f on average", name, backlog_max,
+             real'(backlog_sum) / real'(window));
+    if (measured < window / 2) begin
+      tb_error($sformatf("header flood %s: the queue for egress %0d was loaded in %0d of %0d cycles", name, egress,
+                         measured, window));
+    end
+    if (missed != 0) begin
+      tb_error($sformatf(
+               "header flood %s: egress %0d took no TLP in %0d of %0d cycles with credits and a loaded queue, first at %0d",
+               name, egress, missed, measured, first_miss));
+    end
+    wait_quiet();
   endtask
 
   // CREDIT RACE: two ingresses, or two back-to-back grants, for the last credit of an egress
@@ -1911,6 +2029,11 @@ module tb_tests
           partner_credit[(test_name=="nullify")?NUM_PORTS-1 : 2][vc][FC_PD] = 0;
         end
         credit_hold[(test_name=="nullify")?NUM_PORTS-1 : 2] = 1'b1;
+        if (test_name == "header_flood") begin
+          partner_infinite[1][0][FC_PH]   = 1'b1;
+          partner_infinite[1][0][FC_NPH]  = 1'b1;
+          partner_infinite[1][0][FC_CPLH] = 1'b1;
+        end
       end
       "credit_race": begin
         for (int vc = 0; vc < NUM_VC; vc++) begin
