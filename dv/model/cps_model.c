@@ -766,6 +766,27 @@ void cm_model_port_up(int port, cm_cycle_t cycle) {
   cm_rx_release(CM_INF);
 }
 
+/* DAMAGED TLPS
+ * A TLP whose copy the testbench has corrupted inside the switch never leaves as good
+ * data. It may be dropped, or end nullified with its header as received or as corrupted. */
+int cm_model_damaged(int port, const uint32_t *dw, int ndw, const uint32_t *damaged) {
+  cm_rx_release(CM_INF);
+  for (int i = 0; i < cm.nexp; i++) {
+    cm_exp_t *exp = cm_exp_at(i);
+    for (int j = 0; j < exp->nopt; j++) {
+      const cm_option_t *option = &exp->opt[j];
+      if (option->port != port || option->ndw != ndw || memcmp(option->dw, dw, (size_t)ndw * 4)) continue;
+      exp->good_ok = 0;
+      exp->nullify_ok = 1;
+      exp->may_vanish = 1;
+      cm_exp_add_option(exp, port, damaged, ndw, NULL);
+      return 0;
+    }
+  }
+  cm_error("cm_tlp_damaged: no TLP expected at port %d is the one corrupted", port);
+  return -1;
+}
+
 /* END OF TEST */
 int cm_model_outstanding(int port) {
   if (port < 0 || port >= cm.nports) return 0;

@@ -32,6 +32,9 @@ void cm_rx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, lon
                long long eop_cycle);
 int cm_tx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, long long sop_cycle, long long eop_cycle);
 
+/* A TLP expected at port that the testbench corrupted inside the switch; 0 when found */
+int cm_tlp_damaged(int port, const svOpenArrayHandle dw, const svOpenArrayHandle damaged, int ndw);
+
 /* END OF TEST */
 int cm_outstanding(int port);
 int cm_expected_alloc(int port, int vc, int fc_type);
@@ -46,6 +49,11 @@ int cm_unmodelled_reads(void);
 /* PROBES of design signals by name, for the power test */
 int tb_probe_find(const char *name);
 long long tb_probe_read(int id);
+
+/* RAM CONTENTS of the design by instance name, for fault injection: a lane of 32 bits of
+ * a word (-1 when missing or unknown), and one bit of a word inverted (-1 when missing) */
+long long tb_ram_read(const char *name, int index, int lane);
+int tb_ram_flip(const char *name, int index, int bit_index);
 
 /* TLP BUILDERS FOR THE TESTBENCH
  * Each writes the header into dw[0..3] and returns its dword count. TD and EP

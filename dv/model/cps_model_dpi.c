@@ -83,6 +83,15 @@ int cm_tx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, long
 }
 
 /* END OF TEST */
+int cm_tlp_damaged(int port, const svOpenArrayHandle dw, const svOpenArrayHandle damaged, int ndw) {
+  uint32_t *words = load(dw, ndw);
+  uint32_t *changed = load(damaged, ndw);
+  int status = cm_model_damaged(port, words, ndw, changed);
+  free(words);
+  free(changed);
+  return status;
+}
+
 int cm_outstanding(int port) { return cm_model_outstanding(port); }
 
 int cm_expected_alloc(int port, int vc, int fc_type) {
@@ -173,4 +182,40 @@ long long tb_probe_read(int id) {
   vpi_get_value(probes[id], &value);
   if (value.value.vector[0].bval) return -1;
   return (long long)(uint32_t)value.value.vector[0].aval;
+}
+
+/* RAM CONTENTS
+ * The memory is found by name at each call, so the testbench builds against a design
+ * whose memory has another name and only the test that needs it fails. */
+static vpiHandle ram_word(const char *name, int index, int *bits) {
+  vpiHandle memory = vpi_handle_by_name((PLI_BYTE8 *)name, NULL);
+  vpiHandle word;
+  if (!memory) return NULL;
+  word = vpi_handle_by_index(memory, index);
+  if (!word) return NULL;
+  *bits = vpi_get(vpiSize, word);
+  return word;
+}
+
+long long tb_ram_read(const char *name, int index, int lane) {
+  s_vpi_value value;
+  int bits = 0;
+  vpiHandle word = ram_word(name, index, &bits);
+  if (!word || lane < 0 || 32 * lane >= bits) return -1;
+  value.format = vpiVectorVal;
+  vpi_get_value(word, &value);
+  if (value.value.vector[lane].bval) return -1;
+  return (long long)(uint32_t)value.value.vector[lane].aval;
+}
+
+int tb_ram_flip(const char *name, int index, int bit_index) {
+  s_vpi_value value;
+  int bits = 0;
+  vpiHandle word = ram_word(name, index, &bits);
+  if (!word || bit_index < 0 || bit_index >= bits) return -1;
+  value.format = vpiVectorVal;
+  vpi_get_value(word, &value);
+  value.value.vector[bit_index / 32].aval ^= 1u << (bit_index % 32);
+  vpi_put_value(word, &value, NULL, vpiNoDelay);
+  return 0;
 }

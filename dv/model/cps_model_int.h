@@ -203,6 +203,7 @@ void cm_model_port_up(int port, cm_cycle_t cycle);
 void cm_model_rx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop);
 int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop);
 int cm_model_outstanding(int port);
+int cm_model_damaged(int port, const uint32_t *dw, int ndw, const uint32_t *damaged);
 int cm_model_final_check(void);
 void cm_rx_release(cm_cycle_t sop_below);
 uint32_t cm_bswap(uint32_t value);

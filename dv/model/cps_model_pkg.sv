@@ -48,6 +48,14 @@ package cps_model_pkg;
     input longint eop_cycle
   );
 
+  // A TLP that the testbench corrupted inside the switch
+  import "DPI-C" function int cm_tlp_damaged(
+    input int port,
+    input int dw[],
+    input int damaged[],
+    input int ndw
+  );
+
   // END OF TEST
   import "DPI-C" function int cm_outstanding(input int port);
   import "DPI-C" function int cm_expected_alloc(
