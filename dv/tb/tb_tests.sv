@@ -2008,6 +2008,7 @@ module tb_tests
 `include "tb_tests_sched.svh"
 `include "tb_tests_power.svh"
 `include "tb_tests_flush.svh"
+`include "tb_tests_match.svh"
 
   // Link partner credits are taken at link up, so they are set before the bring-up
   function automatic void setup_test();
@@ -2047,6 +2048,7 @@ module tb_tests
       default: ;
     endcase
     setup_flush_test();
+    setup_match_test();
   endfunction
 
   task automatic run_test();
@@ -2089,6 +2091,11 @@ module tb_tests
       "order_bcast_skip": test_order_bcast_skip();
       "order_bcast_lag": test_order_bcast_lag();
       "order_ido_summary": test_order_ido_summary();
+      "egress_ram_header": test_egress_ram_header();
+      "m1_slow_cut": test_m1_slow_cut();
+      "m5_flush_ur": test_m5_flush_ur();
+      "m7_idle_stream": test_m7_idle_stream();
+      "m8_spread": test_m8_spread();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
