@@ -131,8 +131,8 @@ First review
      - medium
      - Give-back comes from a record of what the accept consumed, kept in
        flops beside the buffer.
-     - egress checker compares every give-back with its record in every
-       test; no test corrupts the buffer RAM yet
+     - ``egress_ram_header``; the egress checker compares every give-back
+       with its record in every test
 
 Second review
 -------------
@@ -218,7 +218,7 @@ notes only. Rows marked open are in the known issues.
      - high
      - Open. Compare in cycles, with the stream's unreceived beats scaled by
        its ingress rate, or add the worst wait to the guard band.
-     - not covered; ``sched_slow_ingress`` passes with its pacing
+     - ``m1_slow_cut``; ``sched_slow_ingress`` passes with its pacing
    * - M2
      - A source slice reset by ``link_rst_req`` alone leaves a cut-through
        TLP of that source unended at its egress.
@@ -249,7 +249,7 @@ notes only. Rows marked open are in the known issues.
      - medium
      - Open. Reserve a record when a down egress grants a non-posted
        request, or give flushed UR completions a source of their own.
-     - not covered
+     - ``m5_flush_ur``, a known issue
    * - M6
      - Raw and reported link state are not told apart, so a short link flap
        leaves buffered TLPs neither sent nor sunk, or a queued write waits
@@ -265,11 +265,12 @@ notes only. Rows marked open are in the known issues.
      - medium
      - Open. Make ``STREAM_WAIT`` at least ``GNT_TAIL`` or hold the round
        robin on a decline.
-     - ``wrr`` covers saturating streams only
+     - ``m7_idle_stream``, a known issue; ``wrr`` covers saturating streams
+       only
    * - M8
      - A stream whose next egress is idle may only accept once its own queue
        is empty, so one ingress spreading TLPs over idle egresses pays the
        accept-to-mux latency per TLP.
      - medium
      - Open. Let the stream accept ahead when the egress is idle.
-     - not measured; ``throughput`` loads every ingress
+     - ``m8_spread`` measures the rate; ``throughput`` loads every ingress

@@ -270,6 +270,59 @@ order_ido_summary   two posted TLPs with different requester IDs, then an
                     second, while the egress has no posted credit
 =================== ========================================================
 
+Egress buffer and matching cases
+--------------------------------
+
+These tests corrupt a header in the egress buffer and aim at the open review
+findings of the matching. ``egress_ram_header`` flips bits of the egress
+buffer's register file by name through VPI, with the instance path and word
+layout of the microarchitecture notes, and tells the model that the TLP may
+be dropped or nullified but must not leave good. A test fails when a word it
+needs is missing, so it cannot pass without corrupting anything. The idle
+times of ``m1_slow_cut`` and the rates of ``m8_spread`` are reported for
+information, as the specification gives no figure for them.
+
+================== ==========================================================
+test               stimulus
+================== ==========================================================
+egress_ram_header  eight reads and then a write wait in the buffer of egress
+                   1 behind ``tx_ready`` low, and the write's Length is
+                   flipped in the register file without its lane parity
+                   (128 to 384, 96 to 32 and 128 to 1024 dwords); the write
+                   must not leave good, the partner's data credit then allows
+                   exactly two 512-byte writes from another port, which must
+                   leave within 3,000 cycles, and a third must wait for the
+                   partner's credit (review DR15)
+m1_slow_cut        port 1 sends a 512-byte write to egress 3, which another
+                   port saturates, then a 512-byte write to idle port 2 with
+                   an idle cycle after every beat, started 0 to 31 cycles
+                   later; 200 rounds report the longest idle time of egress
+                   3 while a TLP for it has been received whole, and 200 more
+                   run with a 60 ns protected slot every 500 ns on egress 3
+                   and GUARD_WINDOW at 256 ns (review M1)
+m5_flush_ur        24 one-dword reads from port 0 and a Type 0 configuration
+                   read from port 2's partner wait for port 2, whose
+                   ``tx_ready`` is low; port 0's ``tx_ready`` goes low while
+                   port 1 keeps writing to it, port 2's link goes down for 40
+                   cycles and port 0's ``tx_ready`` returns 200 cycles later;
+                   port 0 must carry a TLP and every read must be completed
+                   with UR within 3,000 cycles, and a write to port 2 must
+                   leave within 2,048 cycles of its return; four more rounds
+                   take port 3 down 0 to 15 cycles after port 2, with four
+                   reads of its own to port 2 (review M5)
+m7_idle_stream     port 1 sends only to egress 3, one 128-byte write at a
+                   time, while two other ports flood egress 3 with 512-byte
+                   writes and then alternate between egress 3 and another
+                   port; each write must leave within 32 maximum-size TLPs of
+                   the egress link's time after its first beat; then port 1
+                   offers continuously and must get at least 30.3 % of egress
+                   3's bytes over 20,000 cycles, with no wait of 3,000 cycles
+                   (review M7)
+m8_spread          port 0 alone sends 64-byte writes in turn to ports 1 to 3,
+                   then to port 1 only, then one-dword reads in turn, 20,000
+                   cycles each (review M8)
+================== ==========================================================
+
 Unit tests
 ----------
 
@@ -351,20 +404,6 @@ it needs lands.
 - A cancel in the cycle of the swap (review R6).
 - Parity injection at each hop, header and payload, first and later beat; a
   header error after cut-through has begun; containment and release.
-- A header corrupted in the egress buffer's register file. The TLP must be
-  dropped or nullified and give back exactly the credits it consumed, so the
-  partner's limits are neither leaked nor overrun. The test needs the
-  register file's instance and word layout, which the microarchitecture
-  notes do not give yet.
 - Every AER error with its header log; error messages; INTx collapse;
   PME_Turn_Off and PME_TO_Ack.
 - L1 refused because the look-ahead's horizon lies within the L1 window.
-- A slow ingress cutting through to an egress whose buffer holds exactly
-  the stream's remaining beats, with a protected slot just after the guard
-  decision (review M1).
-- Two downstream ports going down with reads in their egress buffers while
-  a UR completion to one of them is pending (review M5).
-- A stream that is idle whenever its only egress grants, against two
-  streams that alternate between that egress and others (review M7).
-- One ingress spreading reads and writes over three idle egresses, its rate
-  measured against its link (review M8).

@@ -1591,7 +1591,7 @@ module tb_tests
       longint backlog;
       bit loaded;
       backlog = taken_by_others(egress) - taken_base - (tx_tlps[egress] - left_base);
-      loaded = backlog >= FLOOD_LOADED;
+      loaded = backlog >= longint'(FLOOD_LOADED);
       if (backlog > backlog_max) backlog_max = backlog;
       backlog_sum += backlog;
       @(negedge clk);
@@ -1615,7 +1615,7 @@ module tb_tests
              measured, missed, longest_gap);
     $display("STAT header_flood %s: TLPs held for the egress, at most %0d, %0.1f on average", name, backlog_max,
              real'(backlog_sum) / real'(window));
-    if (measured < window / 2) begin
+    if (2 * measured < longint'(window)) begin
       tb_error($sformatf("header flood %s: the queue for egress %0d was loaded in %0d of %0d cycles", name, egress,
                          measured, window));
     end

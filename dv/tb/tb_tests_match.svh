@@ -111,11 +111,11 @@
     // Reads from another port, then the write, wait in the egress buffer behind tx_ready
     tx_ready_pct[RAM_EGRESS] = 0;
     for (int index = 0; index < RAM_READS; index++) begin
-      send_expect(other, RAM_EGRESS, make_mem(1'b0, mem_base(RAM_EGRESS) + 'h90_0000 + 'h1000 * round + 'h40 * index, 1,
+      send_expect(other, RAM_EGRESS, make_mem(1'b0, mem_base(RAM_EGRESS) + 'h90_0000 + 'h1000 * longint'(round) + 'h40 * longint'(index), 1,
                                              0, 0, own_id(other, 8 + index), round));
     end
     ram_wait_freed(other, round, "reads ahead of the write");
-    victim = make_mem(1'b1, mem_base(RAM_EGRESS) + 'h94_0000 + 'h1000 * round, length, 0, 0, own_id(source, 0), round);
+    victim = make_mem(1'b1, mem_base(RAM_EGRESS) + 'h94_0000 + 'h1000 * longint'(round), length, 0, 0, own_id(source, 0), round);
     send(source, victim);
     ram_wait_freed(source, round, "write to corrupt");
     repeat (20) @(negedge clk);
@@ -133,7 +133,7 @@
     base = tx_good[RAM_EGRESS];
     tx_ready_pct[RAM_EGRESS] = 100;
     wait_quiet();
-    if (tx_good[RAM_EGRESS] != base + RAM_READS) begin
+    if (tx_good[RAM_EGRESS] != base + longint'(RAM_READS)) begin
       tb_error($sformatf("round %0d: %0d TLPs left good at port %0d, the %0d reads must and the corrupted write must not",
                          round, tx_good[RAM_EGRESS] - base, RAM_EGRESS, RAM_READS));
     end
@@ -141,14 +141,16 @@
 
     // Exactly the partner's credit from another port: every write leaves, one more waits
     for (int index = 0; index < RAM_WRITES; index++) begin
-      fresh.push_back(make_mem(1'b1, mem_base(RAM_EGRESS) + 'h98_0000 + 'h1000 * (RAM_WRITES * round + index),
+      int page;
+      page = RAM_WRITES * round + index;
+      fresh.push_back(make_mem(1'b1, mem_base(RAM_EGRESS) + 'h98_0000 + 'h1000 * longint'(page),
                                MAX_PAYLOAD_DW, 0, 0, own_id(other, 1 + index), round));
       send_expect(other, RAM_EGRESS, fresh[index]);
     end
-    extra = make_mem(1'b1, mem_base(RAM_EGRESS) + 'h9f_0000 + 'h1000 * round, MAX_PAYLOAD_DW, 0, 0, own_id(other, 7),
+    extra = make_mem(1'b1, mem_base(RAM_EGRESS) + 'h9f_0000 + 'h1000 * longint'(round), MAX_PAYLOAD_DW, 0, 0, own_id(other, 7),
                      round);
     send(other, extra);
-    wait_good(RAM_EGRESS, base + RAM_WRITES, 3000, $sformatf(
+    wait_good(RAM_EGRESS, base + longint'(RAM_WRITES), 3000, $sformatf(
               "round %0d: writes on exactly the partner's credit after the corrupted one", round));
     repeat (RAM_STALL_WAIT) @(negedge clk);
     if (arrival(RAM_EGRESS, extra) >= 0) tb_error($sformatf("round %0d: a write left beyond the partner's credit", round));
@@ -157,7 +159,7 @@
     // The partner returns the credits of every write that left, which leaves RAM_WRITES for the next round
     partner_grant[RAM_EGRESS][0][FC_PH] += RAM_WRITES + 1;
     partner_grant[RAM_EGRESS][0][FC_PD] += (RAM_WRITES + 1) * MAX_PAYLOAD_DW / 4;
-    wait_good(RAM_EGRESS, base + RAM_WRITES + 1, 2000, $sformatf("round %0d: the write after a credit return", round));
+    wait_good(RAM_EGRESS, base + longint'(RAM_WRITES) + 1, 2000, $sformatf("round %0d: the write after a credit return", round));
     expect_arrival(RAM_EGRESS, extra, "write after a credit return");
 
     // A header error contains its ingress port, which is released for the next round
@@ -174,55 +176,255 @@
     ram_round(2, 2, MAX_PAYLOAD_DW, 7);
   endtask
 
-  // M1 SLOW CUT: VC0 writes cut through from a slow ingress, behind and ahead of fast ones, near protected slots
-  localparam int SLOW_BEAT_GAP = 2;  // idle cycles after each beat of the slow ingress
+  // M1 SLOW CUT: a stream cutting a write through to an idle port from a slow link, with a write
+  // to a loaded egress accepted behind it
+  // Large build: port 1 sends, port 4 loads egress 3 and port 5 has the protected slot. The small
+  // build has no ports 4 and 5, so port 0 loads egress 3 and port 2 has the slot.
+  localparam int CUT_STREAM = 1;
+  localparam int CUT_IDLE = 2;
+  localparam int CUT_EGRESS = 3;
+  localparam int CUT_LOAD = (NUM_PORTS == 8) ? 4 : 0;
+  localparam int CUT_NAMED = (NUM_PORTS == 8) ? 5 : 2;
+  localparam int CUT_ROUNDS = 200;
+  localparam int CUT_GAP = 8;  // idle cycles at the egress that count as a gap
 
-  task automatic slow_flood(input int source, input int dest, input int gap);
+  longint cut_gap_longest;
+  longint cut_gaps;
+  bit cut_watch;
+
+  // TX idle cycles of the egress while a TLP from the loading port has been received whole and not sent
+  task automatic cut_gap_monitor();
+    longint left;
+    longint received_base;
+    int scanned;
+    longint idle;
+    left = 0;
+    received_base = rx_tlps[CUT_LOAD];
+    scanned = tx_log[CUT_EGRESS].size();
+    idle = 0;
+    while (cut_watch) begin
+      @(negedge clk);
+      while (scanned < tx_log[CUT_EGRESS].size()) begin
+        if (req_id_of(tx_log[CUT_EGRESS][scanned]) == endpoint_id(CUT_LOAD)) left++;
+        scanned++;
+      end
+      if (tx_valid[CUT_EGRESS] !== 1'b1 && rx_tlps[CUT_LOAD] - received_base > left) idle++;
+      else begin
+        if (idle >= longint'(CUT_GAP)) cut_gaps++;
+        idle = 0;
+      end
+      if (idle > cut_gap_longest) cut_gap_longest = idle;
+    end
+  endtask
+
+  // A write to the loaded egress, then a slow write to the idle port, 200 times with the
+  // slow write's start swept over 32 cycles
+  task automatic cut_rounds(input int first);
+    for (int round = first; round < first + CUT_ROUNDS; round++) begin
+      tlp_t loaded;
+      tlp_t slow;
+      longint base;
+      longint unsigned offset;
+      int page;
+      page = round % 1024;
+      offset = 'h1000 * longint'(page);
+      base = tx_good[CUT_IDLE];
+      loaded = make_mem(1'b1, mem_base(CUT_EGRESS) + 'hc0_0000 + offset, MAX_PAYLOAD_DW, 0, 0, own_id(CUT_STREAM, 0),
+                        round % CFG_TAG_FIRST);
+      slow = make_mem(1'b1, mem_base(CUT_IDLE) + 'hc0_0000 + offset, MAX_PAYLOAD_DW, 0, 0, own_id(CUT_STREAM, 1),
+                      round % CFG_TAG_FIRST);
+      slow.beat_gap = 1;
+      slow.idle_before = round % 32;
+      send_expect(CUT_STREAM, CUT_EGRESS, loaded);
+      send_expect(CUT_STREAM, CUT_IDLE, slow);
+      wait_taken(CUT_STREAM, rx_target(CUT_STREAM), "writes of the cutting stream");
+      wait_good(CUT_IDLE, base + 1, 2000, "slow write to the idle port");
+      repeat (60) @(negedge clk);
+    end
+    cut_wait_arrivals();
+  endtask
+
+  // The last writes to the loaded egress take their turn behind the loading port
+  task automatic cut_wait_arrivals();
+    longint start;
+    start = cycle;
+    while (cycle - start < 3000) begin
+      bit all_left;
+      all_left = 1'b1;
+      for (int index = check_sent.size() - 2; index < check_sent.size(); index++) begin
+        if (index >= 0 && arrival(check_port[index], check_sent[index]) < 0) all_left = 1'b0;
+      end
+      if (all_left) break;
+      repeat (50) @(negedge clk);
+    end
+  endtask
+
+  task automatic test_m1_slow_cut();
+    int entries[NUM_PORTS][$];
+    longint start;
+    tx_log_enable = 1'b1;
+    traffic_stop = 1'b0;
+    fork
+      vc0_flood(CUT_LOAD, CUT_EGRESS, 1'b1);
+    join_none
+    repeat (500) @(negedge clk);
+
+    // Idle cycles at the loaded egress, for information
+    note_phase("slow cut-through beside a loaded egress");
+    cut_gap_longest = 0;
+    cut_gaps = 0;
+    cut_watch = 1'b1;
+    fork
+      cut_gap_monitor();
+    join_none
+    cut_rounds(0);
+    cut_watch = 1'b0;
+    $display("RESULT m1_slow_cut_idle_max_cycles=%0d at egress %0d with a TLP received and waiting, %0d gaps of %0d or more",
+             cut_gap_longest, CUT_EGRESS, cut_gaps, CUT_GAP);
+    check_arrivals("write of the cutting stream");
+
+    // A protected slot on the loaded egress, its period unrelated to the rounds', so its
+    // start falls at every point of the slow write's tail over the rounds
+    note_phase("the same with a protected slot on the loaded egress");
+    one_slot_table(CUT_NAMED, TC_FIRST, 60, 440, entries[CUT_EGRESS]);
+    sched_select(CUT_EGRESS);
+    // A maximum TLP at half the link rate, and the pipeline, fit in 256 ns
+    sched_write(CUT_EGRESS, SCHED_GUARD, 256);
+    sched_install(1 << CUT_EGRESS, entries, start);
+    start_injectors(1 << CUT_EGRESS);
+    wait_ns(start + 500);
+    cut_rounds(CUT_ROUNDS);
+    check_arrivals("write of the cutting stream near a protected slot");
+    sched_results("m1_slow_cut", 50);
+  endtask
+
+  // M5 FLUSH UR: a downed egress holds reads for the UR records while the port of their
+  // requester is stalled and the switch's own completion for the downed port waits
+  // Port 2 goes down, port 0 sends the reads and is stalled, port 1 keeps port 0's egress
+  // full, and in later rounds port 3 goes down soon after port 2 with reads of its own.
+  localparam int FLUSH_DOWN = 2;
+  localparam int FLUSH_REQUESTER = 0;
+  localparam int FLUSH_FILLER = 1;
+  localparam int FLUSH_SECOND = 3;
+  localparam int FLUSH_READS = 24;
+  localparam int FLUSH_BOUND = 3000;  // cycles for the requester's TX to move and the UR completions to leave
+
+  task automatic filler_writes(input int source, input int dest);
+    int count;
+    count = 0;
     traffic_streams++;
     while (!traffic_stop) begin
       @(negedge clk);
       while (link_up[source] && rx_queue[source].size() < 3) begin
-        tlp_t tlp;
-        tlp = vc0_tlp(source, dest, 1'b1);
-        tlp.beat_gap = gap;
-        rx_queue[source].push_back(tlp);
+        int line;
+        line = count % 'h1_0000;
+        send(source, make_mem(1'b1, UP_MEM + 'h40 * longint'(line), 16, 0, 0, endpoint_id(source), count % CFG_TAG_FIRST));
+        count++;
       end
     end
     traffic_streams--;
   endtask
 
-  task automatic test_m1_slow_cut();
-    localparam int EGRESS = 1;
-    localparam int SLOW = 2;
-    localparam int NAMED = 3;
-    localparam int FAST = 0;
-    int entries[NUM_PORTS][$];
-    longint start;
-    longint near_before;
-    // The gap leaves about 180 ns in which a TLP whose tail is not stored may be granted
-    one_slot_table(NAMED, TC_FIRST, 60, 440, entries[EGRESS]);
-    traffic_stop = 1'b0;
-    fork
-      slow_flood(SLOW, EGRESS, SLOW_BEAT_GAP);
-      vc0_flood(FAST, EGRESS, 1'b1);
-    join_none
-    // A maximum TLP at a third of the link rate, and the pipeline, fit in 256 ns
-    sched_select(EGRESS);
-    sched_write(EGRESS, SCHED_GUARD, 256);
-    sched_install(1 << EGRESS, entries, start);
-    start_injectors(1 << EGRESS);
-    near_before = cm_sched_stat(SCHED_NEAR_SLOT);
-    wait_ns(start + 200000);
-    $display("RESULT m1_slow_cut_near_slot=%0d VC0 TLPs ended within 100 ns of a protected slot",
-             cm_sched_stat(SCHED_NEAR_SLOT) - near_before);
-    sched_results("m1_slow_cut", 300);
+  // Returns 0 when the switch is stuck, so the later rounds are left out
+  task automatic flush_ur_round(input int round, input int second_offset, output bit moving);
+    pending_t list[$];
+    pending_t entry;
+    taken_t taken;
+    tlp_t cause;
+    tlp_t fresh;
+    int mark_down;
+    int scanned;
+    int answered;
+    longint down_cycle;
+    longint resume_cycle;
+    longint good_before;
+    moving = 1'b1;
+    note_phase($sformatf("flush round %0d, port %0d down%s", round, FLUSH_DOWN, (second_offset >= 0) ? $sformatf(
+                         ", port %0d %0d cycles later", FLUSH_SECOND, second_offset) : ""));
+    tx_ready_pct[FLUSH_DOWN] = 0;
+    for (int index = 0; index < FLUSH_READS; index++) begin
+      entry.source = FLUSH_REQUESTER;
+      entry.tlp = make_mem(1'b0, mem_base(FLUSH_DOWN) + 'hd0_0000 + 'h1000 * longint'(round) + 'h40 * longint'(index), 1,
+                           0, 0, own_id(FLUSH_REQUESTER, index), CFG_TAG_FIRST + round);
+      list.push_back(entry);
+    end
+    send_pending(list);
+    if (second_offset >= 0) begin
+      for (int index = 0; index < 4; index++) begin
+        send(FLUSH_SECOND, make_mem(1'b0, mem_base(FLUSH_DOWN) + 'hd8_0000 + 'h1000 * longint'(round) + 'h40 * longint'(
+             index), 1, 0, 0, own_id(FLUSH_SECOND, index), CFG_TAG_FIRST + round));
+      end
+      wait_taken(FLUSH_SECOND, rx_target(FLUSH_SECOND), "reads of the second port");
+    end
+    cause = make_cfg(1'b0, 1'b0, 0, 0, 0, 'h000, own_id(FLUSH_DOWN, 0), CFG_TAG_FIRST + round, 'hf, 0);
+    send(FLUSH_DOWN, cause);
+    wait_taken(FLUSH_DOWN, rx_target(FLUSH_DOWN), "configuration request of the stalled port");
+    tx_ready_pct[FLUSH_REQUESTER] = 0;
+    repeat (100) @(negedge clk);
+
+    taken = taken_now();
+    mark_down = tx_log[FLUSH_DOWN].size();
+    scanned = tx_log[FLUSH_REQUESTER].size();
+    link_hold_down[FLUSH_DOWN] = 1'b1;
+    wait_link(FLUSH_DOWN, LINK_DOWN);
+    down_cycle = cycle;
+    if (second_offset >= 0) begin
+      repeat (second_offset) @(negedge clk);
+      link_hold_down[FLUSH_SECOND] = 1'b1;
+    end
+    while (cycle - down_cycle < 40) @(negedge clk);
+    link_hold_down[FLUSH_DOWN] = 1'b0;
+    link_hold_down[FLUSH_SECOND] = 1'b0;
+    tx_ready_pct[FLUSH_DOWN] = 100;
+    while (cycle - down_cycle < 200) @(negedge clk);
+    tx_ready_pct[FLUSH_REQUESTER] = 100;
+    resume_cycle = cycle;
+
+    // The requester's TX moves again and every read is completed with UR
+    good_before = tx_good[FLUSH_REQUESTER];
+    answered = 0;
+    while (answered < FLUSH_READS && cycle - resume_cycle < longint'(FLUSH_BOUND)) begin
+      @(negedge clk);
+      while (scanned < tx_log[FLUSH_REQUESTER].size()) begin
+        tlp_t seen;
+        seen = tx_log[FLUSH_REQUESTER][scanned];
+        scanned++;
+        if (!seen.nullify && class_of(seen) == CLASS_CPL && cpl_status_of(seen) == CPL_UR &&
+            tag_of(seen) == CFG_TAG_FIRST + round)
+          answered++;
+      end
+    end
+    $display("RESULT m5_flush_ur_round%0d_answered=%0d of %0d reads, %0d cycles after port %0d's TX resumed", round,
+             answered, FLUSH_READS, cycle - resume_cycle, FLUSH_REQUESTER);
+    if (tx_good[FLUSH_REQUESTER] == good_before) begin
+      tb_error($sformatf("round %0d: port %0d's TX carried nothing for %0d cycles after its tx_ready returned", round,
+                         FLUSH_REQUESTER, FLUSH_BOUND));
+      moving = 1'b0;
+    end
+    if (answered < FLUSH_READS) begin
+      tb_error($sformatf("round %0d: %0d of %0d flushed reads completed with UR within %0d cycles", round, answered,
+                         FLUSH_READS, FLUSH_BOUND));
+      moving = 1'b0;
+    end
+    check_flushed(FLUSH_DOWN, mark_down, taken, list, $sformatf("m5 round %0d", round));
+    if (!moving) return;
+
+    // A write to the returned port leaves once it is reported up
+    if (link_state[FLUSH_DOWN] != LINK_L0) wait_link(FLUSH_DOWN, LINK_L0);
+    if (link_state[FLUSH_SECOND] != LINK_L0) wait_link(FLUSH_SECOND, LINK_L0);
+    settle_after_return();
+    good_before = tx_good[FLUSH_DOWN];
+    fresh = make_mem(1'b1, mem_base(FLUSH_DOWN) + 'hdc_0000 + 'h1000 * longint'(round), 8, 0, 0, own_id(
+                     FLUSH_REQUESTER, 30), CFG_TAG_FIRST + round);
+    send_expect(FLUSH_REQUESTER, FLUSH_DOWN, fresh);
+    wait_good(FLUSH_DOWN, good_before + 1, 2048, $sformatf("round %0d: write to the returned port", round));
+    if (tx_good[FLUSH_DOWN] == good_before) moving = 1'b0;
+    check_arrivals("write to the returned port");
   endtask
 
-  // M5 FLUSH UR: a downed egress holding more reads than the UR records, with the switch's
-  // own completion for that port queued behind them
-  localparam int M5_BOUND = 3000;  // cycles from the link going down to the last UR completion
-
-  task automatic test_m5_flush_ur();
+  // Reads from every other port, as many as their header credits allow on both VCs, fill the stalled
+  // egress of port 1, and port 1's partner sends a configuration read, before port 1 goes down
+  task automatic flush_fill_round(output bit moving);
     localparam int EGRESS = 1;
     pending_t list[$];
     pending_t entry;
@@ -232,33 +434,29 @@
     int scanned[NUM_PORTS];
     int answered;
     longint down_cycle;
-    longint last_answer;
-    tx_log_enable = 1'b1;
+    note_phase($sformatf("flush with the reads of every port, port %0d down", EGRESS));
     tx_ready_pct[EGRESS] = 0;
-
-    // As many reads from every other port as its header credits allow on both VCs
     for (int source = 0; source < NUM_PORTS; source++) begin
       int count;
       if (source == EGRESS) continue;
       count = advertised(0, int'(FC_NPH)) + advertised(1, int'(FC_NPH));
       for (int index = 0; index < count; index++) begin
         bit on_vc1;
+        int offset;
         on_vc1 = index >= advertised(0, int'(FC_NPH));
+        offset = 'h1000 * source + 'h40 * index;
         entry.source = source;
-        entry.tlp = make_mem(1'b0, mem_base(EGRESS) + 'ha0_0000 + 'h1000 * source + 'h40 * index, 1, on_vc1 ? 7 : 0,
-                             0, own_id(source, index), CFG_TAG_FIRST);
+        entry.tlp = make_mem(1'b0, mem_base(EGRESS) + 'ha0_0000 + longint'(offset), 1, on_vc1 ? 7 : 0, 0, own_id(
+                             source, index), CFG_TAG_FIRST + 8);
         list.push_back(entry);
       end
     end
     send_pending(list);
-
-    // A configuration request from the egress's own link, which the switch completes with UR
-    cause = make_cfg(1'b0, 1'b0, 0, 0, 0, 'h000, own_id(EGRESS, 0), CFG_TAG_FIRST + 1, 'hf, 0);
+    cause = make_cfg(1'b0, 1'b0, 0, 0, 0, 'h000, own_id(EGRESS, 0), CFG_TAG_FIRST + 9, 'hf, 0);
     send(EGRESS, cause);
     wait_taken(EGRESS, rx_target(EGRESS), "configuration request from the stalled port");
     repeat (200) @(negedge clk);
 
-    note_phase($sformatf("link of port %0d down with %0d reads for it", EGRESS, list.size()));
     taken = taken_now();
     mark_down = tx_log[EGRESS].size();
     for (int port = 0; port < NUM_PORTS; port++) scanned[port] = tx_log[port].size();
@@ -267,11 +465,8 @@
     repeat (40) @(negedge clk);
     link_restore(EGRESS);
     tx_ready_pct[EGRESS] = 100;
-
-    // Count the UR completions of the reads as they leave
     answered = 0;
-    last_answer = down_cycle;
-    while (answered < list.size() && cycle - down_cycle < M5_BOUND) begin
+    while (answered < list.size() && cycle - down_cycle < longint'(FLUSH_BOUND)) begin
       @(negedge clk);
       for (int port = 0; port < NUM_PORTS; port++) begin
         while (scanned[port] < tx_log[port].size()) begin
@@ -279,29 +474,59 @@
           seen = tx_log[port][scanned[port]];
           scanned[port]++;
           if (!seen.nullify && class_of(seen) == CLASS_CPL && cpl_status_of(seen) == CPL_UR &&
-              tag_of(seen) == CFG_TAG_FIRST) begin
+              tag_of(seen) == CFG_TAG_FIRST + 8)
             answered++;
-            last_answer = cycle;
-          end
         end
       end
     end
-    $display("RESULT m5_flush_ur_answered=%0d of %0d reads, the last %0d cycles after the link went down", answered,
-             list.size(), last_answer - down_cycle);
-    if (answered < list.size()) begin
+    $display("RESULT m5_flush_ur_fill_answered=%0d of %0d reads, %0d cycles after the link went down", answered,
+             list.size(), cycle - down_cycle);
+    moving = answered == list.size();
+    if (!moving) begin
       tb_error($sformatf("m5: %0d of %0d flushed reads completed with UR within %0d cycles of the link going down",
-                         answered, list.size(), M5_BOUND));
+                         answered, list.size(), FLUSH_BOUND));
     end
-    check_flushed(EGRESS, mark_down, taken, list, "m5 flush");
+    check_flushed(EGRESS, mark_down, taken, list, "m5 fill");
+    settle_after_return();
   endtask
 
-  // M7 IDLE STREAM: a port that sends only to one egress, one TLP at a time, while other ports flood it
-  // A fair round robin serves the port within a few maximum-size TLPs on the egress, and the
-  // bound allows 32 of them at the egress link's rate.
-  localparam int STARVE_TLPS = 32;
+  task automatic test_m5_flush_ur();
+    bit moving;
+    tx_log_enable = 1'b1;
+    flush_fill_round(moving);
+    if (!moving) return;
+    traffic_stop = 1'b0;
+    fork
+      filler_writes(FLUSH_FILLER, FLUSH_REQUESTER);
+    join_none
+    repeat (300) @(negedge clk);
+    flush_ur_round(0, -1, moving);
+    for (int round = 1; round < 5 && moving; round++) flush_ur_round(round, 5 * (round - 1), moving);
+    stop_traffic();
+  endtask
 
-  // An ingress that floods the egress, or alternates between it and another port
-  task automatic alternate_flood(input int source, input int egress, input int avoid, input bit alternate);
+  // M7 IDLE STREAM: a port that sends only to one egress while two others alternate between that
+  // egress and another port
+  // A stream sending one TLP at a time must see it leave within 32 maximum-size TLPs at the
+  // egress's link rate. One that offers continuously must get one third of the egress, less the
+  // 3 points of the wrr test, as the weights are equal, and never wait 3,000 cycles.
+  localparam int IDLE_SOURCE = 1;
+  localparam int IDLE_EGRESS = 3;
+  localparam int STARVE_TLPS = 32;
+  localparam int SHARE_WINDOW = 20000;
+  localparam int SHARE_TOLERANCE_PCT = 3;
+  localparam int SHARE_WAIT = 3000;
+
+  // The two other ports and the port each alternates with
+  function automatic int flooder(input int index);
+    return (NUM_PORTS == 8) ? 2 + 2 * index : 2 - 2 * index;
+  endfunction
+
+  function automatic int flooder_other(input int index);
+    return (NUM_PORTS == 8) ? 5 + index : 1 + index;
+  endfunction
+
+  task automatic alternate_flood(input int source, input int egress, input int other);
     int dest;
     dest = egress;
     traffic_streams++;
@@ -309,19 +534,24 @@
       @(negedge clk);
       while (link_up[source] && rx_queue[source].size() < 3) begin
         rx_queue[source].push_back(vc0_tlp(source, dest, 1'b1));
-        if (alternate) begin
-          if (dest != egress) dest = egress;
-          else begin
-            dest = source;
-            do dest = (dest + 1) % NUM_PORTS; while (dest == source || dest == egress || dest == avoid);
-          end
-        end
+        if (other >= 0) dest = (dest == egress) ? other : egress;
       end
     end
     traffic_streams--;
   endtask
 
-  task automatic idle_stream_rounds(input int source, input int egress, input int rounds, input string name);
+  task automatic start_flooders(input bit alternate);
+    traffic_stop = 1'b0;
+    for (int index = 0; index < 2; index++) begin
+      fork
+        automatic int source = flooder(index);
+        automatic int other = alternate ? flooder_other(index) : -1;
+        alternate_flood(source, IDLE_EGRESS, other);
+      join_none
+    end
+  endtask
+
+  task automatic idle_stream_rounds(input int rounds, input string name);
     int bound;
     int worst;
     bound = STARVE_TLPS * (1000 * (4 * (4 + MAX_PAYLOAD_DW) + FRAME_BYTES) / LINK_MILLIBYTES);
@@ -333,16 +563,17 @@
       longint start;
       int latency;
       repeat (rnd_range(TEST_STREAM, 20, 200)) @(negedge clk);
-      tlp = make_mem(1'b1, mem_base(egress) + 'hb0_0000 + 'h100 * round, 32, 0, 0, own_id(source, round % 64), round);
-      scanned = tx_log[egress].size();
-      send(source, tlp);
-      wait_taken(source, rx_target(source), "TLP of the idle stream");
-      start = rx_last_sop[source];
+      tlp = make_mem(1'b1, mem_base(IDLE_EGRESS) + 'hb0_0000 + 'h100 * longint'(round), 32, 0, 0, own_id(IDLE_SOURCE,
+                     round % 64), round);
+      scanned = tx_log[IDLE_EGRESS].size();
+      send(IDLE_SOURCE, tlp);
+      wait_taken(IDLE_SOURCE, rx_target(IDLE_SOURCE), "TLP of the idle stream");
+      start = rx_last_sop[IDLE_SOURCE];
       found = -1;
-      while (found < 0 && cycle - start <= 4 * bound) begin
+      while (found < 0 && cycle - start <= longint'(4 * bound)) begin
         @(negedge clk);
-        while (found < 0 && scanned < tx_log[egress].size()) begin
-          if (same_tlp(tx_log[egress][scanned], tlp)) found = scanned;
+        while (found < 0 && scanned < tx_log[IDLE_EGRESS].size()) begin
+          if (same_tlp(tx_log[IDLE_EGRESS][scanned], tlp)) found = scanned;
           scanned++;
         end
       end
@@ -351,7 +582,7 @@
                            4 * bound));
         break;
       end
-      latency = int'(tx_log[egress][found].eop_cycle - start);
+      latency = int'(tx_log[IDLE_EGRESS][found].eop_cycle - start);
       if (latency > worst) worst = latency;
       if (latency > bound) begin
         tb_error($sformatf("%s round %0d: the idle stream's TLP left %0d cycles after its first beat, bound %0d", name,
@@ -361,23 +592,72 @@
     $display("RESULT %s_max_cycles=%0d bound=%0d", name, worst, bound);
   endtask
 
-  task automatic test_m7_idle_stream();
-    localparam int EGRESS = 1;
-    localparam int IDLE = 2;
-    tx_log_enable = 1'b1;
-    for (int phase = 0; phase < 2; phase++) begin
-      note_phase(phase == 0 ? "other ports flood the egress" : "other ports alternate between the egress and others");
-      traffic_stop = 1'b0;
-      for (int port = 0; port < NUM_PORTS; port++) begin
-        if (port == EGRESS || port == IDLE) continue;
-        fork
-          automatic int flooder = port;
-          automatic bit alternate = phase == 1;
-          alternate_flood(flooder, EGRESS, IDLE, alternate);
-        join_none
+  // Byte shares of the egress by ingress while the stream offers continuously
+  task automatic idle_stream_share();
+    longint bytes[3];
+    longint total;
+    longint last_sop;
+    longint longest_wait;
+    int sources[3];
+    int scanned;
+    sources = '{IDLE_SOURCE, flooder(0), flooder(1)};
+    fork
+      vc0_flood(IDLE_SOURCE, IDLE_EGRESS, 1'b1);
+    join_none
+    repeat (2000) @(negedge clk);
+    for (int k = 0; k < 3; k++) bytes[k] = 0;
+    total = 0;
+    scanned = tx_log[IDLE_EGRESS].size();
+    last_sop = cycle;
+    longest_wait = 0;
+    repeat (SHARE_WINDOW) begin
+      @(negedge clk);
+      while (scanned < tx_log[IDLE_EGRESS].size()) begin
+        tlp_t seen;
+        seen = tx_log[IDLE_EGRESS][scanned];
+        scanned++;
+        if (seen.nullify) continue;
+        for (int k = 0; k < 3; k++) begin
+          if (req_id_of(seen) == endpoint_id(sources[k])) begin
+            bytes[k] += longint'(4 * seen.ndw);
+            total += longint'(4 * seen.ndw);
+          end
+        end
+        if (req_id_of(seen) == endpoint_id(IDLE_SOURCE)) last_sop = seen.sop_cycle;
       end
+      if (cycle - last_sop > longest_wait) longest_wait = cycle - last_sop;
+    end
+    for (int k = 0; k < 3; k++) begin
+      $display("RESULT m7_idle_stream_share_pct=%0.1f ingress=%0d", (total == 0) ? 0.0 : 100.0 * real'(bytes[k]) /
+               real'(total), sources[k]);
+    end
+    $display("RESULT m7_idle_stream_longest_wait=%0d cycles between TLPs of ingress %0d", longest_wait, IDLE_SOURCE);
+    if (total == 0 || 100.0 * real'(bytes[0]) / real'(total) < 100.0 / 3.0 - SHARE_TOLERANCE_PCT) begin
+      tb_error($sformatf("m7: ingress %0d has %0.1f %% of egress %0d, equal weights give 33.3 %% (tolerance %0d)",
+                         IDLE_SOURCE, (total == 0) ? 0.0 : 100.0 * real'(bytes[0]) / real'(total), IDLE_EGRESS,
+                         SHARE_TOLERANCE_PCT));
+    end
+    if (longest_wait > longint'(SHARE_WAIT)) begin
+      tb_error($sformatf("m7: ingress %0d offered continuously and had no TLP leave egress %0d for %0d cycles",
+                         IDLE_SOURCE, IDLE_EGRESS, longest_wait));
+    end
+  endtask
+
+  task automatic test_m7_idle_stream();
+    tx_log_enable = 1'b1;
+    for (int phase = 0; phase < 3; phase++) begin
+      case (phase)
+        0: note_phase("two ports flood the egress, one TLP at a time from the stream");
+        1: note_phase("two ports alternate between the egress and another, one TLP at a time from the stream");
+        default: note_phase("two ports alternate, the stream offers continuously");
+      endcase
+      start_flooders(phase != 0);
       repeat (1000) @(negedge clk);
-      idle_stream_rounds(IDLE, EGRESS, 24, phase == 0 ? "m7_idle_stream_flood" : "m7_idle_stream_alternate");
+      case (phase)
+        0: idle_stream_rounds(24, "m7_idle_stream_flood");
+        1: idle_stream_rounds(24, "m7_idle_stream_alternate");
+        default: idle_stream_share();
+      endcase
       stop_traffic();
       wait_quiet();
       for (int port = 0; port < NUM_PORTS; port++) tx_log[port].delete();
@@ -385,52 +665,48 @@
   endtask
 
   // M8 SPREAD: one ingress sends to every idle egress in turn, or to one; its rate is for information
-  task automatic spread_phase(input int source, input int mix, input bit spread, input int window, input string name);
+  localparam int SPREAD_WINDOW = 20000;
+
+  // kind 0: 64-byte writes, 1: one-dword reads
+  task automatic spread_phase(input int kind, input bit spread, input string name);
     longint bytes_start;
     longint offered_start;
     longint start;
     longint bytes;
     int dest;
     int count;
-    dest = source;
+    dest = 0;
     count = 0;
     bytes_start = 0;
-    for (int port = 0; port < NUM_PORTS; port++) bytes_start += tx_link_bytes[port];
-    offered_start = rx_link_bytes[source];
+    for (int port = 1; port < NUM_PORTS; port++) bytes_start += tx_link_bytes[port];
+    offered_start = rx_link_bytes[0];
     start = cycle;
-    while (cycle - start < longint'(window)) begin
+    while (cycle - start < longint'(SPREAD_WINDOW)) begin
       @(negedge clk);
-      while (rx_queue[source].size() < 4) begin
-        tlp_t tlp;
+      while (rx_queue[0].size() < 4) begin
         longint unsigned address;
-        if (spread || dest == source) begin
-          do dest = (dest + 1) % NUM_PORTS; while (dest == source);
-        end
-        address = pick_addr(rng_state[TEST_STREAM], dest, 0, 512);
-        address[8:0] = 0;
-        case (mix == 0 ? 0 : count % 3)
-          0: tlp = make_mem(1'b1, address, (mix == 0) ? MAX_PAYLOAD_DW : 4, 0, 0, own_id(source, 0), count % 64);
-          1: tlp = make_mem(1'b0, address, 16, 0, 0, own_id(source, 0), count % 64);
-          default: tlp = make_mem(1'b1, address, 1, 0, 0, own_id(source, 0), count % 64);
-        endcase
-        send(source, tlp);
+        int line;
+        if (spread || dest == 0) dest = (dest % 3) + 1;
+        line = count % 'h1_0000;
+        address = mem_base(dest) + 'he0_0000 + 'h40 * longint'(line);
+        if (kind == 0) send(0, make_mem(1'b1, address, 16, 0, 0, own_id(0, 0), count % CFG_TAG_FIRST));
+        else send(0, make_mem(1'b0, address, 1, 0, 0, own_id(0, 0), count % CFG_TAG_FIRST));
         count++;
       end
     end
     bytes = -bytes_start;
-    for (int port = 0; port < NUM_PORTS; port++) bytes += tx_link_bytes[port];
-    $display("RESULT %s_pct=%0.1f of ingress %0d's link, offered %0.1f", name,
-             100.0 * real'(bytes) * 1000.0 / (real'(window) * LINK_MILLIBYTES), source,
-             100.0 * real'(rx_link_bytes[source] - offered_start) * 1000.0 / (real'(window) * LINK_MILLIBYTES));
+    for (int port = 1; port < NUM_PORTS; port++) bytes += tx_link_bytes[port];
+    $display("RESULT %s_pct=%0.1f of port 0's link, counted with 8 bytes a TLP, offered %0.1f", name,
+             100.0 * real'(bytes) * 1000.0 / (real'(SPREAD_WINDOW) * LINK_MILLIBYTES),
+             100.0 * real'(rx_link_bytes[0] - offered_start) * 1000.0 / (real'(SPREAD_WINDOW) * LINK_MILLIBYTES));
     wait_quiet();
   endtask
 
-  // The same short TLPs to a single egress give the rate that spreading is compared with
+  // The same writes to one egress give the rate that spreading is compared with
   task automatic test_m8_spread();
-    spread_phase(0, 0, 1'b1, 8000, "m8_spread_writes");
-    spread_phase(0, 1, 1'b1, 8000, "m8_spread_short");
-    spread_phase(0, 1, 1'b0, 8000, "m8_single_short");
-    spread_phase(NUM_PORTS - 1, 1, 1'b1, 8000, "m8_spread_short_downstream");
+    spread_phase(0, 1'b1, "m8_spread_writes64");
+    spread_phase(0, 1'b0, "m8_single_writes64");
+    spread_phase(1, 1'b1, "m8_spread_reads");
   endtask
 
   // Partner credits and the watchdog of these tests, taken before the bring-up
