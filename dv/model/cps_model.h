@@ -52,8 +52,8 @@ long long tb_probe_read(int id);
 
 /* RAM CONTENTS of the design by instance name, for fault injection: a lane of 32 bits of
  * a word (-1 when missing or unknown), and one bit of a word inverted (-1 when missing) */
-long long tb_ram_read(const char *name, int index, int lane);
-int tb_ram_flip(const char *name, int index, int bit_index);
+long long tb_ram_lane(const char *name, int index, int lane);
+int tb_ram_invert(const char *name, int index, int bit_index);
 
 /* TLP BUILDERS FOR THE TESTBENCH
  * Each writes the header into dw[0..3] and returns its dword count. TD and EP

@@ -187,7 +187,7 @@ long long tb_probe_read(int id) {
 /* RAM CONTENTS
  * The memory is found by name at each call, so the testbench builds against a design
  * whose memory has another name and only the test that needs it fails. */
-static vpiHandle ram_word(const char *name, int index, int *bits) {
+static vpiHandle ram_word_at(const char *name, int index, int *bits) {
   vpiHandle memory = vpi_handle_by_name((PLI_BYTE8 *)name, NULL);
   vpiHandle word;
   if (!memory) return NULL;
@@ -197,10 +197,10 @@ static vpiHandle ram_word(const char *name, int index, int *bits) {
   return word;
 }
 
-long long tb_ram_read(const char *name, int index, int lane) {
+long long tb_ram_lane(const char *name, int index, int lane) {
   s_vpi_value value;
   int bits = 0;
-  vpiHandle word = ram_word(name, index, &bits);
+  vpiHandle word = ram_word_at(name, index, &bits);
   if (!word || lane < 0 || 32 * lane >= bits) return -1;
   value.format = vpiVectorVal;
   vpi_get_value(word, &value);
@@ -208,10 +208,10 @@ long long tb_ram_read(const char *name, int index, int lane) {
   return (long long)(uint32_t)value.value.vector[lane].aval;
 }
 
-int tb_ram_flip(const char *name, int index, int bit_index) {
+int tb_ram_invert(const char *name, int index, int bit_index) {
   s_vpi_value value;
   int bits = 0;
-  vpiHandle word = ram_word(name, index, &bits);
+  vpiHandle word = ram_word_at(name, index, &bits);
   if (!word || bit_index < 0 || bit_index >= bits) return -1;
   value.format = vpiVectorVal;
   vpi_get_value(word, &value);

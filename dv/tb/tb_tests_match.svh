@@ -11,12 +11,12 @@
   localparam int EGRESS_COLUMNS = (EGRESS_DATA_LSB + 32 * BEAT_DW + 63) / 64;
   localparam int REG_CONTAIN = 'h1a0;
 
-  import "DPI-C" function longint tb_ram_read(
+  import "DPI-C" function longint tb_ram_lane(
     input string name,
     input int index,
     input int lane
   );
-  import "DPI-C" function int tb_ram_flip(
+  import "DPI-C" function int tb_ram_invert(
     input string name,
     input int index,
     input int bit_index
@@ -30,7 +30,7 @@
     for (int column = 0; column < EGRESS_COLUMNS; column++) begin
       for (int half = 0; half < 2; half++) begin
         longint value;
-        value = tb_ram_read($sformatf(EGRESS_RAM, egress, address / EGRESS_MACRO_WORDS, column),
+        value = tb_ram_lane($sformatf(EGRESS_RAM, egress, address / EGRESS_MACRO_WORDS, column),
                            address % EGRESS_MACRO_WORDS, half);
         if (value < 0) known = 1'b0;
         else word[64*column+32*half+:32] = value[31:0];
@@ -60,7 +60,7 @@
     address = egress_ram_find(egress, tlp);
     if (address < 0) return 1'b0;
     position = EGRESS_DATA_LSB + field_bit;
-    return tb_ram_flip($sformatf(EGRESS_RAM, egress, address / EGRESS_MACRO_WORDS, position / 64),
+    return tb_ram_invert($sformatf(EGRESS_RAM, egress, address / EGRESS_MACRO_WORDS, position / 64),
                        address % EGRESS_MACRO_WORDS, position % 64) == 0;
   endfunction
 
