@@ -1621,7 +1621,7 @@ module tb_tests
     end
     if (missed != 0) begin
       tb_error($sformatf(
-               "header flood %s: egress %0d took no TLP in %0d of %0d cycles with credits and a loaded queue, first at %0d",
+               "header flood %s: egress %0d took no TLP in %0d of %0d cycles with credit and a loaded queue, first %0d",
                name, egress, missed, measured, first_miss));
     end
     wait_quiet();

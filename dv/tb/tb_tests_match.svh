@@ -3,7 +3,9 @@
   // EGRESS BUFFER RAM
   // Every beat in the egress buffer's register file is one word of control bits, lane parity
   // and data, spread over 64-bit macro columns. The small build has two rows of 64 words.
-  localparam string EGRESS_RAM = "tb_top.u_dut.g_port[%0d].u_tx.u_buffer.u_ram.g_macro.g_row[%0d].g_column[%0d].g_deep.u_macro.words";
+  localparam string EGRESS_RAM = {
+    "tb_top.u_dut.g_port[%0d].u_tx.u_buffer.u_ram.g_macro.g_row[%0d].g_column[%0d]", ".g_deep.u_macro.words"
+  };
   localparam int EGRESS_RAM_ROWS = (BEAT_DW == 4) ? 2 : 1;
   localparam int EGRESS_MACRO_WORDS = 64;
   localparam int EGRESS_SOP_BIT = 3;
@@ -111,11 +113,13 @@
     // Reads from another port, then the write, wait in the egress buffer behind tx_ready
     tx_ready_pct[RAM_EGRESS] = 0;
     for (int index = 0; index < RAM_READS; index++) begin
-      send_expect(other, RAM_EGRESS, make_mem(1'b0, mem_base(RAM_EGRESS) + 'h90_0000 + 'h1000 * longint'(round) + 'h40 * longint'(index), 1,
-                                             0, 0, own_id(other, 8 + index), round));
+      longint unsigned address;
+      address = mem_base(RAM_EGRESS) + 'h90_0000 + 'h1000 * longint'(round) + 'h40 * longint'(index);
+      send_expect(other, RAM_EGRESS, make_mem(1'b0, address, 1, 0, 0, own_id(other, 8 + index), round));
     end
     ram_wait_freed(other, round, "reads ahead of the write");
-    victim = make_mem(1'b1, mem_base(RAM_EGRESS) + 'h94_0000 + 'h1000 * longint'(round), length, 0, 0, own_id(source, 0), round);
+    victim = make_mem(1'b1, mem_base(RAM_EGRESS) + 'h94_0000 + 'h1000 * longint'(round), length, 0, 0, own_id(
+                      source, 0), round);
     send(source, victim);
     ram_wait_freed(source, round, "write to corrupt");
     repeat (20) @(negedge clk);
@@ -134,8 +138,8 @@
     tx_ready_pct[RAM_EGRESS] = 100;
     wait_quiet();
     if (tx_good[RAM_EGRESS] != base + longint'(RAM_READS)) begin
-      tb_error($sformatf("round %0d: %0d TLPs left good at port %0d, the %0d reads must and the corrupted write must not",
-                         round, tx_good[RAM_EGRESS] - base, RAM_EGRESS, RAM_READS));
+      tb_error($sformatf("round %0d: %0d TLPs left good at port %0d, where only the %0d reads may", round,
+                         tx_good[RAM_EGRESS] - base, RAM_EGRESS, RAM_READS));
     end
     base = tx_good[RAM_EGRESS];
 
@@ -147,19 +151,22 @@
                                MAX_PAYLOAD_DW, 0, 0, own_id(other, 1 + index), round));
       send_expect(other, RAM_EGRESS, fresh[index]);
     end
-    extra = make_mem(1'b1, mem_base(RAM_EGRESS) + 'h9f_0000 + 'h1000 * longint'(round), MAX_PAYLOAD_DW, 0, 0, own_id(other, 7),
-                     round);
+    extra = make_mem(1'b1, mem_base(RAM_EGRESS) + 'h9f_0000 + 'h1000 * longint'(round), MAX_PAYLOAD_DW, 0, 0, own_id(
+                     other, 7), round);
     send(other, extra);
     wait_good(RAM_EGRESS, base + longint'(RAM_WRITES), 3000, $sformatf(
               "round %0d: writes on exactly the partner's credit after the corrupted one", round));
     repeat (RAM_STALL_WAIT) @(negedge clk);
-    if (arrival(RAM_EGRESS, extra) >= 0) tb_error($sformatf("round %0d: a write left beyond the partner's credit", round));
+    if (arrival(RAM_EGRESS, extra) >= 0) begin
+      tb_error($sformatf("round %0d: a write left beyond the partner's credit", round));
+    end
     check_arrivals("write on the partner's credit after a corrupted header");
 
     // The partner returns the credits of every write that left, which leaves RAM_WRITES for the next round
     partner_grant[RAM_EGRESS][0][FC_PH] += RAM_WRITES + 1;
     partner_grant[RAM_EGRESS][0][FC_PD] += (RAM_WRITES + 1) * MAX_PAYLOAD_DW / 4;
-    wait_good(RAM_EGRESS, base + longint'(RAM_WRITES) + 1, 2000, $sformatf("round %0d: the write after a credit return", round));
+    wait_good(RAM_EGRESS, base + longint'(RAM_WRITES) + 1, 2000, $sformatf(
+              "round %0d: the write after a credit return", round));
     expect_arrival(RAM_EGRESS, extra, "write after a credit return");
 
     // A header error contains its ingress port, which is released for the next round
@@ -279,8 +286,9 @@
     join_none
     cut_rounds(0);
     cut_watch = 1'b0;
-    $display("RESULT m1_slow_cut_idle_max_cycles=%0d at egress %0d with a TLP received and waiting, %0d gaps of %0d or more",
-             cut_gap_longest, CUT_EGRESS, cut_gaps, CUT_GAP);
+    $display("RESULT m1_slow_cut_idle_max_cycles=%0d at egress %0d with a TLP received and waiting", cut_gap_longest,
+             CUT_EGRESS);
+    $display("STAT m1_slow_cut: %0d idle times of %0d cycles or more", cut_gaps, CUT_GAP);
     check_arrivals("write of the cutting stream");
 
     // A protected slot on the loaded egress, its period unrelated to the rounds', so its
@@ -318,7 +326,8 @@
       while (link_up[source] && rx_queue[source].size() < 3) begin
         int line;
         line = count % 'h1_0000;
-        send(source, make_mem(1'b1, UP_MEM + 'h40 * longint'(line), 16, 0, 0, endpoint_id(source), count % CFG_TAG_FIRST));
+        send(source, make_mem(1'b1, UP_MEM + 'h40 * longint'(line), 16, 0, 0, endpoint_id(source),
+                              count % CFG_TAG_FIRST));
         count++;
       end
     end
@@ -344,8 +353,9 @@
     tx_ready_pct[FLUSH_DOWN] = 0;
     for (int index = 0; index < FLUSH_READS; index++) begin
       entry.source = FLUSH_REQUESTER;
-      entry.tlp = make_mem(1'b0, mem_base(FLUSH_DOWN) + 'hd0_0000 + 'h1000 * longint'(round) + 'h40 * longint'(index), 1,
-                           0, 0, own_id(FLUSH_REQUESTER, index), CFG_TAG_FIRST + round);
+      longint unsigned address;
+      address = mem_base(FLUSH_DOWN) + 'hd0_0000 + 'h1000 * longint'(round) + 'h40 * longint'(index);
+      entry.tlp = make_mem(1'b0, address, 1, 0, 0, own_id(FLUSH_REQUESTER, index), CFG_TAG_FIRST + round);
       list.push_back(entry);
     end
     send_pending(list);
