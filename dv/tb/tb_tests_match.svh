@@ -590,6 +590,7 @@
       if (found < 0) begin
         tb_error($sformatf("%s round %0d: the idle stream's TLP has not left after %0d cycles (starved)", name, round,
                            4 * bound));
+        worst = int'(cycle - start);
         break;
       end
       latency = int'(tx_log[IDLE_EGRESS][found].eop_cycle - start);
