@@ -352,8 +352,8 @@
                          ", port %0d %0d cycles later", FLUSH_SECOND, second_offset) : ""));
     tx_ready_pct[FLUSH_DOWN] = 0;
     for (int index = 0; index < FLUSH_READS; index++) begin
-      entry.source = FLUSH_REQUESTER;
       longint unsigned address;
+      entry.source = FLUSH_REQUESTER;
       address = mem_base(FLUSH_DOWN) + 'hd0_0000 + 'h1000 * longint'(round) + 'h40 * longint'(index);
       entry.tlp = make_mem(1'b0, address, 1, 0, 0, own_id(FLUSH_REQUESTER, index), CFG_TAG_FIRST + round);
       list.push_back(entry);
