@@ -300,16 +300,20 @@ m1_slow_cut        port 1 sends a 512-byte write to egress 3, which another
                    3 while a TLP for it has been received whole, and 200 more
                    run with a 60 ns protected slot every 500 ns on egress 3
                    and GUARD_WINDOW at 256 ns (review M1)
-m5_flush_ur        24 one-dword reads from port 0 and a Type 0 configuration
-                   read from port 2's partner wait for port 2, whose
-                   ``tx_ready`` is low; port 0's ``tx_ready`` goes low while
-                   port 1 keeps writing to it, port 2's link goes down for 40
-                   cycles and port 0's ``tx_ready`` returns 200 cycles later;
-                   port 0 must carry a TLP and every read must be completed
-                   with UR within 3,000 cycles, and a write to port 2 must
-                   leave within 2,048 cycles of its return; four more rounds
-                   take port 3 down 0 to 15 cycles after port 2, with four
-                   reads of its own to port 2 (review M5)
+m5_flush_ur        every other port sends port 1 as many reads as its header
+                   credits allow, and port 1's partner a Type 0
+                   configuration read, while port 1's ``tx_ready`` is low;
+                   port 1 goes down for 40 cycles; then 24 one-dword reads
+                   from port 0 and a configuration read from port 2's
+                   partner wait at port 2 in the same way, port 0's
+                   ``tx_ready`` goes low while port 1 keeps writing to it,
+                   port 2 goes down for 40 cycles and port 0's ``tx_ready``
+                   returns 200 cycles later; every read must be completed
+                   with UR and port 0 must carry a TLP within 3,000 cycles,
+                   and a write to port 2 must leave within 2,048 cycles of
+                   its return; four more rounds take port 3 down 0 to 15
+                   cycles after port 2, with four reads of its own to port 2
+                   (review M5)
 m7_idle_stream     port 1 sends only to egress 3, one 128-byte write at a
                    time, while two other ports flood egress 3 with 512-byte
                    writes and then alternate between egress 3 and another
