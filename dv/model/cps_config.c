@@ -130,6 +130,10 @@ static void define_function(int fn) {
     field(fn, 0x14c, 0, cm.nports - 1, "RW", (1u << cm.nports) - 1u);
     field(fn, 0x150, 0, 2, "RW1CA", 0);
     field(fn, 0x154, 0, 2, "RWA", 0);
+    field(fn, 0x1a0, 0, cm.nports - 1, "RW1CA", 0);
+    field(fn, 0x1a4, 0, 6, "RWA", 0);
+    field(fn, 0x1a4, 8, 8, "RWA", 0);
+    for (int off = 0x1a8; off <= 0x1b0; off += 4) field(fn, off, 0, 31, "ROS", 0);
 
     /* LINK POWER MANAGEMENT */
     field(fn, 0x200, 0, 15, "RO", 0x000b);
@@ -179,7 +183,12 @@ int cm_cfg_event_register(int fn, int off) {
     case 0x120:
     case 0x124:
     case 0x128: return 1;
-    case 0x150: return fn == 0;
+    case 0x150:
+    case 0x1a0:
+    case 0x1a4:
+    case 0x1a8:
+    case 0x1ac:
+    case 0x1b0: return fn == 0;
     default: return 0;
   }
 }
@@ -367,6 +376,21 @@ static void set_bits(int fn, int off, uint32_t bits, cm_cycle_t lo, cm_cycle_t h
   }
 }
 
+/* A register that the switch changes on its own: a new value, or bits left open */
+void cm_cfg_event_value(int fn, int off, uint32_t value, cm_cycle_t lo, cm_cycle_t hi, int write_id) {
+  uint32_t old = cm.reg[fn][off >> 2];
+  cm.reg[fn][off >> 2] = value;
+  journal_add(fn, off, old ^ value, value, lo, hi, write_id);
+}
+
+void cm_cfg_event_bits(int fn, int off, uint32_t bits, cm_cycle_t lo, cm_cycle_t hi, int write_id) {
+  set_bits(fn, off, bits, lo, hi, write_id);
+}
+
+void cm_cfg_event_open(int fn, int off, uint32_t mask, cm_cycle_t lo, cm_cycle_t hi, int write_id) {
+  journal_add(fn, off, mask, cm.reg[fn][off >> 2], lo, hi, write_id);
+}
+
 void cm_cfg_record_error(int fn, int bit, const uint32_t *hdr, cm_cycle_t lo, cm_cycle_t hi, int write_id) {
   uint32_t *r = cm.reg[fn];
   uint32_t mask = r[0x108 >> 2], severity = r[0x10c >> 2];
@@ -501,6 +525,7 @@ void cm_apb_write_access(int addr, uint32_t data, uint32_t strb, cm_cycle_t cycl
   cm_rx_release(cycle - CM_APB_FLUX);
   if (!apb_decode(addr, &fn, &off)) return;
   cm_cfg_write(fn, off, data, strb, 1, cycle - 3, cycle, 0);
+  if (fn == 0 && off >= 0x1a0 && off <= 0x1b0) cm_err_apb_write(off, data, cycle);
   if (cm_cfg_routing_offset(fn, off)) cm_versions_push(cycle - CM_APB_FLUX, cycle - 1, 0);
 }
 

@@ -71,6 +71,7 @@ int cm_model_init(int small_build, int seed) {
   cm_versions_reset();
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
   cm_sched_init(cm.nports, cm.small);
+  cm_err_reset(0);
   return 0;
 }
 
@@ -84,6 +85,7 @@ void cm_model_core_reset(void) {
   cm_versions_reset();
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
   cm_sched_reset();
+  cm_err_reset(0);
   note_reset_event(cm.now);
 }
 
@@ -96,6 +98,7 @@ void cm_model_hot_reset(cm_cycle_t cycle) {
   cm_versions_reset();
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
   cm_sched_reset();
+  cm_err_reset(1);
   note_reset_event(cycle);
 }
 
@@ -336,7 +339,9 @@ static cm_exp_t *forward_record(int port, uint64_t seq, int vc, const cps_tlp_t 
   return exp;
 }
 
-static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop) {
+static int rx_either; /* the TLP may be discarded by a containment */
+
+static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop) {
   cps_tlp_t tlp;
   int decoded, nv, vidx[CM_MAX_OPT], vc, overflow, error_uncertain = 0;
   plan_t plans[CM_MAX_OPT], *plan;
@@ -386,7 +391,7 @@ static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, cm_
   /* credits */
   overflow = cm_credit_receive(port, vc, &tlp, sop, eop, &credit_uid);
   if (overflow == 1) {
-    cm_cfg_record_error(port, UE_OVERFLOW, hdr, sop, eop + CM_ERR_LATENCY, 0);
+    cm_cfg_record_error(port, UE_OVERFLOW, hdr, sop, rx_either ? CM_INF : eop + CM_ERR_LATENCY, rx_either ? -1 : 0);
     return;
   }
   if (overflow == 2) cm_cfg_record_error(port, UE_OVERFLOW, hdr, sop, CM_INF, -1);
@@ -394,7 +399,7 @@ static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, cm_
   /* errors */
   if (plan->error_bit >= 0) {
     cm_cycle_t hi = eop + (plan->error_local || plan->ncpl ? CM_LOCAL_LATENCY : CM_ERR_LATENCY);
-    int uncertain = error_uncertain || plan->error_maybe || overflow == 2;
+    int uncertain = error_uncertain || plan->error_maybe || overflow == 2 || rx_either;
     cm_cfg_record_error(plan->error_fn, plan->error_bit, hdr, sop, uncertain ? CM_INF : hi, uncertain ? -1 : 0);
   }
 
@@ -475,6 +480,42 @@ static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, cm_
     if (!leaves && !created) cm_credit_returned(port, credit_uid, eop, eop + CM_LOCAL_LATENCY);
     cm_credit_settle(port, credit_uid, -1, leaves && !vanish);
   }
+}
+
+/* A TLP of a contained port is discarded with no error, and returns its credits */
+static void rx_discard(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop) {
+  cps_tlp_t tlp;
+  int nv, vidx[CM_MAX_OPT];
+  uint64_t credit_uid = 0;
+
+  cm_advance(eop);
+  ++cm.src_seq[port];
+  if (nullified || cps_tlp_decode(dw, ndw, &tlp) != 0) return;
+  nv = cm_versions_at(sop, vidx, CM_MAX_OPT);
+  cm_credit_receive(port, cm_store_vc(cm_version_regs(vidx[nv - 1]), port, (int)tlp.tc), &tlp, sop, eop, &credit_uid);
+  cm_credit_returned(port, credit_uid, eop, eop + CM_LOCAL_LATENCY);
+  cm_credit_settle(port, credit_uid, -1, 0);
+}
+
+static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop) {
+  uint64_t first_uid = cm.next_uid;
+  int contained = cm_err_contained(port, sop);
+
+  if (contained == CM_CONTAIN_YES) {
+    rx_discard(port, dw, ndw, nullified, sop, eop);
+    return;
+  }
+  rx_either = contained == CM_CONTAIN_MAYBE;
+  rx_route(port, dw, ndw, nullified, sop, eop);
+  rx_either = 0;
+  for (int i = 0; i < cm.nexp && contained == CM_CONTAIN_MAYBE; i++) {
+    cm_exp_t *exp = cm_exp_at(i);
+    if (exp->uid > first_uid) {
+      exp->may_vanish = 1;
+      exp->nullify_ok = 1;
+    }
+  }
+  if (!nullified) cm_err_rx_apply(port, dw, ndw, sop);
 }
 
 /* HELD RECEIVED TLPS
@@ -608,6 +649,7 @@ int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t
     why[0] = 0;
     result = cm_exp_match(port, dw, ndw, nullified, sop, eop, &exp, why, sizeof(why));
   }
+  cm_err_tx(port, dw, ndw, nullified, eop);
   source = result == 1 && nullified ? nullified_source(port, dw, ndw) : -2;
   if (result == 1 && nullified && ((port != 0 && cm.link_up[port]) || (source > 0 && cm.link_up[source])) &&
       cm.nnull_held < (int)(sizeof(cm.null_held) / sizeof(cm.null_held[0]))) {

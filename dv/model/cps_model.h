@@ -32,6 +32,24 @@ void cm_rx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, lon
                long long eop_cycle);
 int cm_tx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, long long sop_cycle, long long eop_cycle);
 
+/* PARITY ERRORS
+ * cm_parity_mark names a TLP from port, by its header, that gets a parity
+ * error at hop (0 crossbar input, 1 crossbar output, 2 egress port) of kind
+ * (0 header, 1 payload in the first beat, 2 in a later beat); dword is the
+ * TLP's dword whose data may differ, or -1, and injected is 1 for an armed
+ * injection. cm_parity_settle says that every outcome has shown by cycle.
+ * cm_parity_outcome gives the latest TLP's: 0 none, 1 good, 2 poisoned,
+ * 3 nullified. */
+void cm_parity_mark(int port, const svOpenArrayHandle dw, int ndw, int hop, int kind, int dword, int injected);
+void cm_parity_settle(long long cycle);
+int cm_parity_outcome(void);
+
+/* RAM WORDS of the design, by name: bit of a word read (0 or 1, -1 when not
+ * found or unknown) or inverted (0, or -1) */
+int tb_ram_bit(const char *name, int bit);
+int tb_ram_flip(const char *name, int bit);
+int tb_ram_width(const char *name);
+
 /* END OF TEST */
 int cm_outstanding(int port);
 int cm_expected_alloc(int port, int vc, int fc_type);

@@ -147,6 +147,55 @@ int cm_encode_atomic(const svOpenArrayHandle dw, int op_type, int hdr4, int addr
   return store(dw, words, n);
 }
 
+/* PARITY ERRORS */
+void cm_parity_mark(int port, const svOpenArrayHandle dw, int ndw, int hop, int kind, int dword, int injected) {
+  uint32_t *words = load(dw, ndw);
+  cm_err_mark(port, words, ndw, hop, kind, dword, injected);
+  free(words);
+}
+
+void cm_parity_settle(long long cycle) { cm_err_settle(cycle); }
+
+int cm_parity_outcome(void) { return cm_err_outcome(); }
+
+/* RAM WORDS
+ * A word of a RAM model's array is found by name each time, read as a vector
+ * and written back with one bit inverted. */
+static vpiHandle ram_word(const char *name, s_vpi_value *value, int *width) {
+  vpiHandle handle = vpi_handle_by_name((PLI_BYTE8 *)name, NULL);
+  if (!handle) return NULL;
+  *width = vpi_get(vpiSize, handle);
+  value->format = vpiVectorVal;
+  vpi_get_value(handle, value);
+  return handle;
+}
+
+int tb_ram_width(const char *name) {
+  s_vpi_value value;
+  int width;
+  return ram_word(name, &value, &width) ? width : -1;
+}
+
+int tb_ram_bit(const char *name, int bit) {
+  s_vpi_value value;
+  int width;
+  const s_vpi_vecval *chunk;
+  if (!ram_word(name, &value, &width) || bit < 0 || bit >= width) return -1;
+  chunk = &value.value.vector[bit / 32];
+  if ((chunk->bval >> (bit % 32)) & 1) return -1;
+  return (int)((chunk->aval >> (bit % 32)) & 1);
+}
+
+int tb_ram_flip(const char *name, int bit) {
+  s_vpi_value value;
+  int width;
+  vpiHandle handle = ram_word(name, &value, &width);
+  if (!handle || bit < 0 || bit >= width) return -1;
+  value.value.vector[bit / 32].aval ^= (PLI_INT32)(1u << (bit % 32));
+  vpi_put_value(handle, &value, NULL, vpiNoDelay);
+  return 0;
+}
+
 /* PROBES
  * Signals inside the design are found by name when the test starts, so the
  * testbench builds against a design that lacks some of them and the test that

@@ -218,6 +218,9 @@ void cm_cfg_route_regs(cm_route_regs_t *regs);
 uint32_t cm_cfg_function_id(int fn);
 void cm_cfg_record_error(int fn, int bit, const uint32_t *hdr, cm_cycle_t lo, cm_cycle_t hi, int write_id);
 void cm_cfg_link_event(int port, cm_cycle_t cycle);
+void cm_cfg_event_value(int fn, int off, uint32_t value, cm_cycle_t lo, cm_cycle_t hi, int write_id);
+void cm_cfg_event_bits(int fn, int off, uint32_t bits, cm_cycle_t lo, cm_cycle_t hi, int write_id);
+void cm_cfg_event_open(int fn, int off, uint32_t mask, cm_cycle_t lo, cm_cycle_t hi, int write_id);
 void cm_journal_close(int write_id, cm_cycle_t cycle);
 void cm_journal_prune(void);
 int cm_apb_read_check(int addr, uint32_t seen, cm_cycle_t cycle);
@@ -282,5 +285,17 @@ void cm_credit_settle(int port, uint64_t uid, int overflow, int normal_leaves);
 int cm_credit_expected(int port, int vc, int fc_type);
 int cm_credit_advertised(int vc, int fc_type);
 int cm_fc_header_type(int cls);
+
+/* cps_error.c: parity errors and containment */
+enum { CM_PARITY_HEADER = 0, CM_PARITY_FIRST, CM_PARITY_LATER };
+enum { CM_CONTAIN_NO = 0, CM_CONTAIN_MAYBE, CM_CONTAIN_YES };
+void cm_err_reset(int hot);
+int cm_err_contained(int port, cm_cycle_t sop);
+void cm_err_apb_write(int off, uint32_t data, cm_cycle_t cycle);
+void cm_err_mark(int port, const uint32_t *dw, int ndw, int hop, int kind, int dword, int injected);
+void cm_err_rx_apply(int port, const uint32_t *dw, int ndw, cm_cycle_t sop);
+void cm_err_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t eop);
+void cm_err_settle(cm_cycle_t cycle);
+int cm_err_outcome(void);
 
 #endif

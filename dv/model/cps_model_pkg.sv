@@ -60,6 +60,28 @@ package cps_model_pkg;
   import "DPI-C" function int cm_final_check();
   import "DPI-C" function int cm_unmodelled_reads();
 
+  // PARITY ERRORS
+  import "DPI-C" function void cm_parity_mark(
+    input int port,
+    input int dw[],
+    input int ndw,
+    input int hop,
+    input int kind,
+    input int dword,
+    input int injected
+  );
+  import "DPI-C" function void cm_parity_settle(input longint cycle);
+  import "DPI-C" function int cm_parity_outcome();
+  import "DPI-C" function int tb_ram_bit(
+    input string name,
+    input int bit_index
+  );
+  import "DPI-C" function int tb_ram_flip(
+    input string name,
+    input int bit_index
+  );
+  import "DPI-C" function int tb_ram_width(input string name);
+
   // SCHEDULE
   import "DPI-C" function void cm_sched_clock(input longint base_ns);
   import "DPI-C" function longint cm_sched_ptp(input longint cycle);
