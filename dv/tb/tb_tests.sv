@@ -32,7 +32,8 @@ module tb_tests
     input logic [NUM_PORTS-1:0]                            tx_valid,
     input logic [NUM_PORTS-1:0][       1:0]                link_state,
     input logic [NUM_PORTS-1:0]                            link_rst_req,
-    input logic                                            irq
+    input logic                                            irq,
+    input logic                                            fault
 );
 
   // REGISTERS OUTSIDE THE TYPE 1 HEADER
@@ -1890,6 +1891,7 @@ module tb_tests
 `include "tb_tests_sched.svh"
 `include "tb_tests_power.svh"
 `include "tb_tests_flush.svh"
+`include "tb_tests_error.svh"
 
   // Link partner credits are taken at link up, so they are set before the bring-up
   function automatic void setup_test();
@@ -1924,6 +1926,7 @@ module tb_tests
       default: ;
     endcase
     setup_flush_test();
+    setup_error_test();
   endfunction
 
   task automatic run_test();
@@ -1966,6 +1969,11 @@ module tb_tests
       "order_bcast_skip": test_order_bcast_skip();
       "order_bcast_lag": test_order_bcast_lag();
       "order_ido_summary": test_order_ido_summary();
+      "par_inject": test_par_inject();
+      "par_cut_through": test_par_cut_through();
+      "par_contain": test_par_contain();
+      "par_ram": test_par_ram();
+      "aer_internal": test_aer_internal();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -219,7 +219,8 @@ module tb_top;
       .tx_valid    (tx_valid),
       .link_state  (link_state),
       .link_rst_req(link_rst_req),
-      .irq         (irq)
+      .irq         (irq),
+      .fault       (fault)
   );
 
 endmodule
