@@ -265,6 +265,71 @@ order_ido_summary   two posted TLPs with different requester IDs, then an
                     second, while the egress has no posted credit
 =================== ========================================================
 
+Parity error tests
+------------------
+
+The testbench makes parity errors in two ways. It arms the injection register
+for one TLP, or it inverts one stored bit of a TLP held in an ingress head
+store, an ingress data store cell or the egress buffer, through the RAM
+models' word arrays, without fixing the lane's parity. In both cases it tells
+the model which TLP is hit, at which hop and in which beat, before the TLP can
+reach that hop. The model then expects the outcome of the Parity and errors
+section: a header error drops the TLP or ends it with ``tx_nullify`` and
+contains its ingress port, a first-beat payload error forwards it with EP
+(the corrupted dword is not compared), and a later-beat error ends it with
+``tx_nullify``. It also predicts the Uncorrectable Internal Error in function
+0, FAULT, INJECT_ARM and the hop's counter, with a window from the TLP's
+arrival until the outcome shows.
+
+While a port is contained the model expects none of its TLPs to leave and no
+completion for them. The TLPs it sent before the containment, and those that
+arrive from the containment until 4 cycles after the release's ``pready``,
+may leave, end nullified or be discarded. A corrupted TLP that leaves whole,
+good and without EP (or with EP after a header or later-beat error) fails
+every test, not only these.
+
+The buffer checker's good-parity assertion on the corrupted port's stream
+output is switched off while a stored ingress word is corrupted, because the
+error it would report is the one under test.
+
+================ ==========================================================
+test             stimulus
+================ ==========================================================
+par_inject       an injection armed at each hop (crossbar input, crossbar
+                 output, egress port) and of each kind (header, first-beat
+                 payload, later-beat payload), on two ports each, with
+                 back-pressure in half of the cases; outcome at the pins,
+                 INJECT_ARM, counters, status, First Error Pointer and
+                 header log in function 0, FAULT, ``fault`` and ``irq``;
+                 after a header error the contained port's TLPs and a read
+                 are discarded while another port's reach the same egress,
+                 and its traffic flows after the release; hop and kind 3,
+                 and a counter write that clears both counters
+par_cut_through  a 512-byte write from an ingress idle in three cycles of
+                 four, with a header error injected at the crossbar output
+                 and then at the egress port after its first beat left the
+                 ingress; then twelve 512-byte writes from two ports to an
+                 egress whose partner gives credit for two
+par_contain      random traffic on every port with back-pressure; a header
+                 error contains port ``N-1`` and then port 1, their traffic
+                 runs on for 3,000 cycles, a configuration write of CONTAIN
+                 from the link must leave it set, and after the release the
+                 port's traffic flows for 3,000 cycles
+par_ram          a stored bit inverted in a later beat (data store cell),
+                 a first-beat payload lane and a header lane (head store)
+                 of a TLP held behind two others at an egress without
+                 credit, and in a later beat, a first-beat payload lane and
+                 a header lane of a TLP held in the egress buffer behind a
+                 TLP that its partner does not take
+aer_internal     internal errors made by first-beat injections: masked by
+                 default (status and Device Status set, FAULT set, no First
+                 Error Pointer, header log or UNCORR), FAULT held until an
+                 APB write clears it and not cleared from the link, ``irq``
+                 only with INT_ENABLE, First Error Pointer and header log
+                 once unmasked and held while the status bit is set, and
+                 Non-Fatal Error Detected with severity 0
+================ ==========================================================
+
 Unit tests
 ----------
 
