@@ -1097,6 +1097,75 @@ static void test_random(int count) {
     CHECK(cm_credit_expected(p, 0, 0) >= 0, "credit query");
 }
 
+/* PARITY ERRORS AND CONTAINMENT
+ * Runs after the enumeration: port p owns 0x9p00_0000. */
+static int parity_write(uint32_t *dw, int port, uint32_t offset) {
+  int n = cps_build_mem(dw, 1, 0, 0x90000000ull + ((uint64_t)port << 24) + offset, 16, 0xf, 0xf, 0x0400, 5, 0, 0);
+  for (int k = 0; k < 16; k++) dw[n + k] = 0x5a5a0000u + offset + (uint32_t)k;
+  return n + 16;
+}
+
+static void test_parity(void) {
+  uint32_t dw[32], out[32];
+  int n, before = cm.errors;
+
+  /* first-beat payload: leaves with EP, the corrupted dword is not compared */
+  n = parity_write(dw, 2, 0x100);
+  cm_err_mark(0, dw, n, 0, CM_PARITY_FIRST, 7, 1);
+  rx(0, dw, n);
+  memcpy(out, dw, sizeof(out));
+  out[0] |= 1u << 14;
+  out[7] ^= 0x20;
+  CHECK(tx(2, out, n) == 0, "poisoned TLP accepted");
+  n = parity_write(dw, 2, 0x200);
+  cm_err_mark(0, dw, n, 1, CM_PARITY_FIRST, 7, 0);
+  rx(0, dw, n);
+  CHECK(tx(2, dw, n) != 0, "a first-beat error that leaves without EP is caught");
+  dw[0] |= 1u << 14;
+  CHECK(tx(2, dw, n) == 0, "the same TLP with EP");
+
+  /* later beat: only nullified */
+  n = parity_write(dw, 3, 0x300);
+  cm_err_mark(0, dw, n, 2, CM_PARITY_LATER, 8, 1);
+  rx(0, dw, n);
+  CHECK(tx(3, dw, n) != 0, "a later-beat error that leaves good is caught");
+  n = parity_write(dw, 3, 0x400);
+  cm_err_mark(0, dw, n, 2, CM_PARITY_LATER, 8, 1);
+  rx(0, dw, n);
+  CHECK(tx_null(3, dw, n) == 0, "a later-beat error ends nullified");
+  now += 100;
+  cm_err_settle(now);
+  CHECK(cm.errors - before == 5, "five deliberate errors, %d", cm.errors - before);
+  deliberate += 5;
+  before = cm.errors;
+
+  /* header: the ingress port is contained until APB releases it */
+  n = parity_write(dw, 2, 0x500);
+  cm_err_mark(1, dw, n, 1, CM_PARITY_HEADER, -1, 1);
+  rx(1, dw, n);
+  now += 100;
+  cm_err_settle(now);
+  CHECK(apb_read(0, 0x1a0, 0x2) == 0, "port 1 contained");
+  CHECK(apb_read(0, 0x1ac, 0x10001) == 0, "one header and one payload error at the crossbar output");
+  CHECK(apb_read(0, 0x1a8, 0x10000) == 0, "one payload error at the crossbar input");
+  CHECK(apb_read(0, 0x1b0, 0x20000) == 0, "two payload errors at the egress port");
+  n = parity_write(dw, 2, 0x600);
+  rx(1, dw, n);
+  CHECK(outstanding() == 0, "a contained port's TLP is discarded");
+  CHECK(tx(2, dw, n) != 0, "a contained port's TLP that leaves is caught");
+  apb_write(0, 0x1a8, 0);
+  CHECK(apb_read(0, 0x1a8, 0) == 0, "a counter write clears both counters");
+  apb_write(0, 0x1a0, 0x2);
+  CHECK(apb_read(0, 0x1a0, 0) == 0, "released");
+  now += 10;
+  n = parity_write(dw, 2, 0x700);
+  rx(1, dw, n);
+  CHECK(tx(2, dw, n) == 0, "traffic after the release");
+  cm_reads_settle(1);
+  CHECK(cm.errors - before == 1, "one deliberate error, %d", cm.errors - before);
+  deliberate += 1;
+}
+
 int main(void) {
   cm_model_init(0, 1);
   test_codec();
@@ -1117,6 +1186,8 @@ int main(void) {
   test_uncertainty();
   test_random(20000);
   test_errors_and_resets();
+  enumerate();
+  test_parity();
 
   CHECK(cm_model_final_check() == deliberate, "large build: %d model errors, %d deliberate", cm.errors, deliberate);
 
