@@ -134,7 +134,7 @@
     if (fault !== 1'b1) tb_error($sformatf("%s: fault low", what));
     if (logged) begin
       apb_get(reg_address(0, REG_FIRST_ERROR), value);
-      if (value[4:0] != UE_INTERNAL) tb_error($sformatf("%s: First Error Pointer %0d", what, value[4:0]));
+      if (int'(value[4:0]) != UE_INTERNAL) tb_error($sformatf("%s: First Error Pointer %0d", what, value[4:0]));
       for (int index = 0; index < 3; index++) begin
         logic [31:0] expected;
         expected = tlp.dw[index];
@@ -316,9 +316,11 @@
     what = $sformatf("containment of port %0d", port);
     note_phase(what);
 
-    // The port falls quiet, so that the injected TLP is the next one through its input
+    // The port falls quiet and its last TLPs pass the crossbar, so that the injected
+    // TLP is the next one through its input
     source_quiet[port] = 1'b1;
     while (rx_queue[port].size() != 0 || rx_busy[port]) @(negedge clk);
+    repeat (1500) @(negedge clk);
     tlp = error_tlp(port, dest);
     apb_write(reg_address(0, REG_INJECT), HOP_XBAR_IN | KIND_HEADER << 2 | port << 4 | INJECT_ARM);
     cm_parity_mark(port, tlp.dw, tlp.ndw, HOP_XBAR_IN, KIND_HEADER, -1, 1);
