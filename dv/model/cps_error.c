@@ -91,6 +91,17 @@ int cm_err_contained(int port, cm_cycle_t sop) {
   return sop >= state->sure_from ? CM_CONTAIN_YES : CM_CONTAIN_MAYBE;
 }
 
+/* The TLPs of a contained port that may have been discarded have given their
+ * credits back by cycle, unless they leave later, which then says when. */
+static void contain_credits(int port, cm_cycle_t cycle) {
+  for (int i = 0; i < cm.nexp; i++) {
+    cm_exp_t *exp = cm_exp_at(i);
+    if (exp->credit_port != port || !exp->may_vanish) continue;
+    cm_credit_returned(port, exp->credit_uid, exp->rx_eop, cycle + CM_LOCAL_LATENCY);
+    cm_credit_settle(port, exp->credit_uid, -1, 0);
+  }
+}
+
 /* APB WRITES TO THE SAFETY REGISTERS
  * The access itself has been applied by the register model. */
 void cm_err_apb_write(int off, uint32_t data, cm_cycle_t cycle) {
@@ -102,6 +113,7 @@ void cm_err_apb_write(int off, uint32_t data, cm_cycle_t cycle) {
         if (!((data >> p) & 1) || contain[p].maybe_from == CM_INF || contain[p].released != CM_INF) continue;
         contain[p].released = cycle;
         if (contain[p].sure_from == CM_INF) contain[p].sure_from = cycle;
+        contain_credits(p, cycle);
       }
       break;
     case 0x1a4:
@@ -132,6 +144,7 @@ static void count_error(const mark_t *mark, cm_cycle_t lo) {
 static void apply(mark_t *mark, cm_cycle_t lo) {
   int any = 0;
 
+  if (mark->applied) return;
   mark->applied = 1;
   mark->rx_sop = lo;
   for (int i = 0; i < cm.nexp; i++) {
@@ -191,6 +204,8 @@ void cm_err_mark(int port, const uint32_t *dw, int ndw, int hop, int kind, int d
     cm_error("parity mark: more than %d corrupted TLPs in one test", MAX_MARKS);
     return;
   }
+  /* a TLP already received is marked now, a later one when it is processed */
+  cm_rx_release(CM_INF);
   mark = &marks[nmarks++];
   memset(mark, 0, sizeof(*mark));
   mark->src = port;
@@ -201,9 +216,6 @@ void cm_err_mark(int port, const uint32_t *dw, int ndw, int hop, int kind, int d
   mark->injected = injected;
   mark->write_id = ++cm.next_write_id;
   cps_tlp_format(dw, ndw, mark->text, sizeof(mark->text));
-
-  /* a TLP already received is marked now, a later one when it is processed */
-  cm_rx_release(CM_INF);
   for (int i = 0; i < cm.nexp; i++) {
     cm_exp_t *exp = cm_exp_at(i);
     for (int j = 0; j < exp->nopt; j++) {
@@ -272,6 +284,7 @@ void cm_err_settle(cm_cycle_t cycle) {
     if (mark->kind == CM_PARITY_HEADER) {
       int p = mark->src;
       if (contain[p].sure_from == CM_INF && contain[p].released == CM_INF) contain[p].sure_from = cycle;
+      contain_credits(p, cycle);
     }
   }
 }
