@@ -268,6 +268,7 @@
     int source;
     int dest;
     int other;
+    int value;
     longint base;
     source = 1;
     dest = NUM_PORTS - 1;
@@ -287,6 +288,8 @@
       wait_outcome();
       cm_parity_settle(cycle);
       check_outcome(KIND_HEADER, what);
+      apb_get(reg_address(0, REG_INJECT), value);
+      if (value[8]) tb_error($sformatf("%s: INJECT_ARM still set after the injection", what));
       parity_count[hop][0]++;
       check_counters(hop, what);
       check_internal_error(tlp, 1'b1, what);
