@@ -307,6 +307,9 @@
       wait_good(dest, base + 12, 40000, $sformatf("%s, writes after the release", what));
       check_arrivals(what);
       clear_internal_error(what);
+
+      // The partner's credits come back before the next write, which must not wait for them
+      repeat (credit_loop[dest] + 100) @(negedge clk);
     end
   endtask
 
