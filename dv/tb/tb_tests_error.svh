@@ -298,11 +298,13 @@
       apb_write(reg_address(0, REG_CONTAIN), 1 << source);
       repeat (8) @(negedge clk);
 
-      // More writes than the partner's credits hold, from both ports, must all leave
+      // More writes than the partner's credits hold, from both ports, must all leave. The
+      // other port sends no more than its own data credits hold, because the model cannot
+      // tell when the switch frees them and would leave an overflow open in function 0.
       base = tx_good[dest];
-      for (int index = 0; index < 6; index++) begin
+      for (int index = 0; index < 8; index++) begin
         send_expect(source, dest, error_tlp(source, dest, 128));
-        send_expect(other, dest, error_tlp(other, dest, 128));
+        if (index < 4) send_expect(other, dest, error_tlp(other, dest, 128));
       end
       wait_good(dest, base + 12, 40000, $sformatf("%s, writes after the release", what));
       check_arrivals(what);
