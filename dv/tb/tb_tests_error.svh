@@ -254,6 +254,12 @@
     apb_read(reg_address(0, REG_INJECT));
     for (int hop = 0; hop < 3; hop++) check_counters(hop, "after hop or kind 3");
 
+    // A configuration write from the link leaves the counters and the injection register
+    cfg_link(1'b1, 0, REG_PARITY_COUNT, 0);
+    cfg_link(1'b1, 0, REG_INJECT, HOP_XBAR_IN | 1 << 4 | INJECT_ARM);
+    check_counters(HOP_XBAR_IN, "after a configuration write from the link");
+    apb_read(reg_address(0, REG_INJECT));
+
     // A write to a counter register clears both of its counters
     for (int hop = 0; hop < 3; hop++) begin
       apb_write(reg_address(0, REG_PARITY_COUNT + 4 * hop), 0, 'h1);
