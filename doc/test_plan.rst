@@ -288,9 +288,11 @@ may leave, end nullified or be discarded. A corrupted TLP that leaves whole,
 good and without EP (or with EP after a header or later-beat error) fails
 every test, not only these.
 
-The buffer checker's good-parity assertion on the corrupted port's stream
-output is switched off while a stored ingress word is corrupted, because the
-error it would report is the one under test.
+Every assertion in the corrupted port's ingress buffer is switched off from
+the corruption of a stored ingress word until the TLP has gone, because the
+buffer checker asserts good lane parity at the stream output, which is the
+error under test. The RAM words are reached through VPI, which the Verilator
+build does not open, so ``par_ram`` runs in the simulator only.
 
 ================ ==========================================================
 test             stimulus
