@@ -557,8 +557,9 @@ header parity error, any hop                TLP dropped before it leaves, or end
                                             Error, ``fault``
 payload parity error in the first beat      EP set, TLP forwarded poisoned; Uncorrectable
                                             Internal Error, ``fault``
-payload parity error in a later beat        TLP ended with ``tx_nullify``; Uncorrectable
-                                            Internal Error, ``fault``
+payload parity error in a later beat        TLP ended with ``tx_nullify``, or dropped
+                                            whole if its first beat has not been sent;
+                                            Uncorrectable Internal Error, ``fault``
 poisoned TLP received                       forwarded with EP; Poisoned TLP Received
 =========================================== ================================================
 
@@ -583,11 +584,11 @@ connection, not from its descriptor. While a port is contained:
 - Its link and its credit return work as usual, and traffic between other
   ports is not affected.
 
-An APB write of a one to the port's CONTAIN bit releases it. A TLP whose
-first beat arrives at ``rx_*`` more than 4 cycles after the ``pready`` of
-that write is forwarded as usual, and one whose first beat arrives between
-the containment and 4 cycles after that ``pready`` may be treated either
-way. A TLP from the local source with a header error is dropped and logged
+The bullets above hold for every TLP whose first beat arrives at ``rx_*``
+from the cycle after the CONTAIN bit is set. An APB write of a one to the
+port's CONTAIN bit releases it. A TLP whose first beat arrives more than 4
+cycles after the ``pready`` of that write is forwarded as usual, and one
+whose first beat arrives within those 4 cycles may be treated either way. A TLP from the local source with a header error is dropped and logged
 but contains nothing. Containment is a safety register state, so a hot
 reset keeps it.
 

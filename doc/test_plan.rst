@@ -326,6 +326,7 @@ m8_spread          port 0 alone sends 64-byte writes in turn to ports 1 to 3,
                    then to port 1 only, then one-dword reads in turn, 20,000
                    cycles each (review M8)
 ================== ==========================================================
+
 Parity error tests
 ------------------
 

@@ -279,8 +279,8 @@ void cm_err_settle(cm_cycle_t cycle) {
     cm_journal_close(mark->write_id, cycle);
     if (mark->kind == CM_PARITY_FIRST && !mark->seen_ep)
       cm_error("TLP [%s] with a payload parity error in its first beat did not leave poisoned", mark->text);
-    if (mark->kind == CM_PARITY_LATER && !mark->seen_nullified)
-      cm_error("TLP [%s] with a payload parity error in a later beat did not end with tx_nullify", mark->text);
+    if (mark->kind == CM_PARITY_LATER && mark->seen_good)
+      cm_error("TLP [%s] with a payload parity error in a later beat left good", mark->text);
     if (mark->kind == CM_PARITY_HEADER) {
       int p = mark->src;
       if (contain[p].sure_from == CM_INF && contain[p].released == CM_INF) contain[p].sure_from = cycle;

@@ -96,8 +96,8 @@
       KIND_FIRST:
       if (outcome != OUTCOME_POISONED) tb_error($sformatf("%s: the TLP did not leave poisoned (outcome %0d)", what, outcome));
       default:
-      if (outcome != OUTCOME_NULLIFIED)
-        tb_error($sformatf("%s: the TLP did not end with tx_nullify (outcome %0d)", what, outcome));
+      if (outcome != OUTCOME_NONE && outcome != OUTCOME_NULLIFIED)
+        tb_error($sformatf("%s: a TLP with a later-beat error left (outcome %0d)", what, outcome));
     endcase
   endtask
 
