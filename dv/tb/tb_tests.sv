@@ -2009,8 +2009,8 @@ module tb_tests
 `include "tb_tests_sched.svh"
 `include "tb_tests_power.svh"
 `include "tb_tests_flush.svh"
-`include "tb_tests_match.svh"
 `include "tb_tests_error.svh"
+`include "tb_tests_match.svh"
 
   // Link partner credits are taken at link up, so they are set before the bring-up
   function automatic void setup_test();

@@ -11,7 +11,6 @@
   localparam int EGRESS_SOP_BIT = 3;
   localparam int EGRESS_DATA_LSB = 4 + 2 * BEAT_DW;  // after the control bits, dword enables and lane parity
   localparam int EGRESS_COLUMNS = (EGRESS_DATA_LSB + 32 * BEAT_DW + 63) / 64;
-  localparam int REG_CONTAIN = 'h1a0;
 
   import "DPI-C" function longint tb_ram_lane(
     input string name,
@@ -69,7 +68,7 @@
   // EGRESS RAM HEADER: a buffered write's Length flipped in the egress buffer RAM (review DR15)
   // The egress partner's data credits are fixed at exactly what the test sends, so a give-back
   // larger than the dropped TLP consumed overruns the partner, and a smaller one stalls.
-  localparam int RAM_EGRESS = 1;
+  localparam int HEADER_EGRESS = 1;
   localparam int RAM_WRITES = 2;  // writes the partner's credit allows after each drop
   localparam int RAM_READS = 8;  // reads ahead of the write fill the buffer's read-ahead, so the write is in the RAM
   localparam int RAM_STALL_WAIT = 400;
@@ -111,14 +110,14 @@
     other = (source == 0) ? NUM_PORTS - 1 : 0;
 
     // Reads from another port, then the write, wait in the egress buffer behind tx_ready
-    tx_ready_pct[RAM_EGRESS] = 0;
+    tx_ready_pct[HEADER_EGRESS] = 0;
     for (int index = 0; index < RAM_READS; index++) begin
       longint unsigned address;
-      address = mem_base(RAM_EGRESS) + 'h90_0000 + 'h1000 * longint'(round) + 'h40 * longint'(index);
-      send_expect(other, RAM_EGRESS, make_mem(1'b0, address, 1, 0, 0, own_id(other, 8 + index), round));
+      address = mem_base(HEADER_EGRESS) + 'h90_0000 + 'h1000 * longint'(round) + 'h40 * longint'(index);
+      send_expect(other, HEADER_EGRESS, make_mem(1'b0, address, 1, 0, 0, own_id(other, 8 + index), round));
     end
     ram_wait_freed(other, round, "reads ahead of the write");
-    victim = make_mem(1'b1, mem_base(RAM_EGRESS) + 'h94_0000 + 'h1000 * longint'(round), length, 0, 0, own_id(
+    victim = make_mem(1'b1, mem_base(HEADER_EGRESS) + 'h94_0000 + 'h1000 * longint'(round), length, 0, 0, own_id(
                       source, 0), round);
     send(source, victim);
     ram_wait_freed(source, round, "write to corrupt");
@@ -128,46 +127,46 @@
     word = damaged.dw[0];
     word[field_bit] = !word[field_bit];
     damaged.dw[0] = word;
-    if (!egress_ram_flip(RAM_EGRESS, victim, field_bit)) begin
+    if (!egress_ram_flip(HEADER_EGRESS, victim, field_bit)) begin
       tb_error($sformatf("round %0d: the write's sop beat is not in the register file of egress %0d", round,
-                         RAM_EGRESS));
-    end else if (cm_tlp_damaged(RAM_EGRESS, victim.dw, damaged.dw, victim.ndw) != 0) begin
-      tb_error($sformatf("round %0d: the model expects no such write at port %0d", round, RAM_EGRESS));
+                         HEADER_EGRESS));
+    end else if (cm_tlp_damaged(HEADER_EGRESS, victim.dw, damaged.dw, victim.ndw) != 0) begin
+      tb_error($sformatf("round %0d: the model expects no such write at port %0d", round, HEADER_EGRESS));
     end
-    base = tx_good[RAM_EGRESS];
-    tx_ready_pct[RAM_EGRESS] = 100;
+    base = tx_good[HEADER_EGRESS];
+    tx_ready_pct[HEADER_EGRESS] = 100;
     wait_quiet();
-    if (tx_good[RAM_EGRESS] != base + longint'(RAM_READS)) begin
+    if (tx_good[HEADER_EGRESS] != base + longint'(RAM_READS)) begin
       tb_error($sformatf("round %0d: %0d TLPs left good at port %0d, where only the %0d reads may", round,
-                         tx_good[RAM_EGRESS] - base, RAM_EGRESS, RAM_READS));
+                         tx_good[HEADER_EGRESS] - base, HEADER_EGRESS, RAM_READS));
     end
-    base = tx_good[RAM_EGRESS];
+    base = tx_good[HEADER_EGRESS];
 
     // Exactly the partner's credit from another port: every write leaves, one more waits
     for (int index = 0; index < RAM_WRITES; index++) begin
       int page;
       page = RAM_WRITES * round + index;
-      fresh.push_back(make_mem(1'b1, mem_base(RAM_EGRESS) + 'h98_0000 + 'h1000 * longint'(page),
+      fresh.push_back(make_mem(1'b1, mem_base(HEADER_EGRESS) + 'h98_0000 + 'h1000 * longint'(page),
                                MAX_PAYLOAD_DW, 0, 0, own_id(other, 1 + index), round));
-      send_expect(other, RAM_EGRESS, fresh[index]);
+      send_expect(other, HEADER_EGRESS, fresh[index]);
     end
-    extra = make_mem(1'b1, mem_base(RAM_EGRESS) + 'h9f_0000 + 'h1000 * longint'(round), MAX_PAYLOAD_DW, 0, 0, own_id(
+    extra = make_mem(1'b1, mem_base(HEADER_EGRESS) + 'h9f_0000 + 'h1000 * longint'(round), MAX_PAYLOAD_DW, 0, 0, own_id(
                      other, 7), round);
     send(other, extra);
-    wait_good(RAM_EGRESS, base + longint'(RAM_WRITES), 3000, $sformatf(
+    wait_good(HEADER_EGRESS, base + longint'(RAM_WRITES), 3000, $sformatf(
               "round %0d: writes on exactly the partner's credit after the corrupted one", round));
     repeat (RAM_STALL_WAIT) @(negedge clk);
-    if (arrival(RAM_EGRESS, extra) >= 0) begin
+    if (arrival(HEADER_EGRESS, extra) >= 0) begin
       tb_error($sformatf("round %0d: a write left beyond the partner's credit", round));
     end
     check_arrivals("write on the partner's credit after a corrupted header");
 
     // The partner returns the credits of every write that left, which leaves RAM_WRITES for the next round
-    partner_grant[RAM_EGRESS][0][FC_PH] += RAM_WRITES + 1;
-    partner_grant[RAM_EGRESS][0][FC_PD] += (RAM_WRITES + 1) * MAX_PAYLOAD_DW / 4;
-    wait_good(RAM_EGRESS, base + longint'(RAM_WRITES) + 1, 2000, $sformatf(
+    partner_grant[HEADER_EGRESS][0][FC_PH] += RAM_WRITES + 1;
+    partner_grant[HEADER_EGRESS][0][FC_PD] += (RAM_WRITES + 1) * MAX_PAYLOAD_DW / 4;
+    wait_good(HEADER_EGRESS, base + longint'(RAM_WRITES) + 1, 2000, $sformatf(
               "round %0d: the write after a credit return", round));
-    expect_arrival(RAM_EGRESS, extra, "write after a credit return");
+    expect_arrival(HEADER_EGRESS, extra, "write after a credit return");
 
     // A header error contains its ingress port, which is released for the next round
     apb_write(reg_address(0, REG_CONTAIN), 1 << source);
@@ -725,8 +724,8 @@
     case (test_name)
       // Data credit binds, as a flipped Length changes only the data credits
       "egress_ram_header": begin
-        partner_credit[RAM_EGRESS][0][FC_PD] = RAM_WRITES * MAX_PAYLOAD_DW / 4;
-        credit_hold[RAM_EGRESS] = 1'b1;
+        partner_credit[HEADER_EGRESS][0][FC_PD] = RAM_WRITES * MAX_PAYLOAD_DW / 4;
+        credit_hold[HEADER_EGRESS] = 1'b1;
       end
       "m1_slow_cut": setup_sched_test();
       "m8_spread": begin
