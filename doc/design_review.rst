@@ -247,8 +247,10 @@ notes only. Rows marked open are in the known issues.
        record entries, which drain only through the local source, whose one
        unstarted TLP is queued at that egress behind the read.
      - medium
-     - Open. Reserve a record when a down egress grants a non-posted
-       request, or give flushed UR completions a source of their own.
+     - Fixed. Every accepted TLP enters the egress buffer, also at a down
+       port, and requests are handed over only at its output, so the
+       crossbar is never held there. A UR record whose port is not reported
+       up is popped without an offer.
      - not covered
    * - M6
      - Raw and reported link state are not told apart, so a short link flap

@@ -312,9 +312,9 @@ at most one TLP that has not started, behind one that is already moving.
 Egress: cps_tx
 --------------
 
-``cps_tx`` sits between the crossbar and the TX stream. Every TLP whose
-credits were consumed goes through its egress buffer, and the last-hop check
-acts where the buffer is read.
+``cps_tx`` sits between the crossbar and the TX stream. Every accepted TLP
+goes through its egress buffer, and the last-hop check acts where the buffer
+is read.
 
 ========================== ========================= ==========================================
 unit                       contents                  size (large, small)
@@ -334,13 +334,14 @@ records in ``cps_tx``      one per buffered TLP      ``EGRESS_BUFFER_TLPS`` (16)
   down. Accepts count from two cycles after the link comes up.
 - Reservation. The accept reserves the TLP's beats plus one (an ingress
   nullify can end a TLP with an extra abort beat) and one record. Beats are
-  released as they leave the buffer, the rest of the reservation when the
-  TLP's last beat leaves, and all of it when a TLP is sunk at the input.
-  ``beat_room`` and ``tlp_room`` report what is left.
-- Entry. A TLP enters the buffer when its credits were consumed and the link
-  is up at its sop. Its record (link VC, class, data credits, beats, ``hdr4``,
-  ``ep``, source port and dword count) is written from the accept record in
-  ``cps_tx_credit`` and the descriptor at the sop. The beat is stored with its
+  released as they leave the buffer and the rest of the reservation when the
+  TLP's last beat leaves. ``beat_room`` and ``tlp_room`` report what is left.
+- Entry. Every accepted TLP enters the buffer, also while the link is down,
+  so the egress interface never holds a beat back. Its record (link VC,
+  class, data credits, beats, ``hdr4``, ``ep``, source port and dword count)
+  is written from the accept record in ``cps_tx_credit`` and the descriptor
+  at the sop. The record is marked charged only when the TLP's credits were
+  consumed and the link is up at its sop. The beat is stored with its
   lane parity, its abort flag and the result of the descriptor parity check.
 - Buffer. The register file (``cps_ram_1r1w``, one write and one read a
   cycle, one beat a word) sits behind a bypass into a four-beat read-ahead
@@ -361,21 +362,23 @@ records in ``cps_tx``      one per buffered TLP      ``EGRESS_BUFFER_TLPS`` (16)
   dropped whole if its sop has not passed the output, and otherwise ends with
   ``tx_nullify`` at its next beat there, even when all of it is already in the
   buffer. So no TLP in flight from a port that went down leaves as good data
-  later than the beat in the output register. A Secondary Bus Reset alone does
-  not do this, because the TLPs it leaves in the buffer are whole.
+  later than the beat in the output register. Such a request is never handed
+  over for a UR completion, not even from the output register, which keeps
+  its own orphan flag. A Secondary Bus Reset alone does not do this, because
+  the TLPs it leaves in the buffer are whole.
 - Give-back. A dropped or nullified TLP gives back the credits in its record,
   never the ones its header claims. A link going down clears the charged bit
   of every record, so no give-back crosses a link-up.
 - Output register. The checked beat is registered and held for ``tx_ready``.
   Data registers load only with valid beats.
 - Link down. While ``link_up`` is low every beat in the buffer and output
-  register leaves without reaching TX, and every TLP whose sop reaches
-  ``cps_tx`` is sunk at the input. A good non-posted request is handed to ``cps_cfg`` on
-  ``cps_hdr_if`` for a UR completion once its end has arrived good, whether
-  it was sunk at the input or in the buffer. Only one whose sop has already
-  left on TX is not. The request's header carries the EP patch. The output
-  side has the UR slot first, and only the beat that hands a request over
-  waits for it.
+  register leaves without reaching TX, and so does every TLP whose record is
+  not charged. A non-posted request sunk this way is handed to ``cps_cfg`` on
+  ``cps_hdr_if`` for a UR completion from the output register, once its end
+  has passed the last-hop check good. Only one whose sop has already left on
+  TX is not. A request that fails the header check is dropped as any other
+  and makes no UR record. The request's header carries the EP patch. Only
+  the output register waits for the ``ur_req`` slot.
 
 Outputs on the egress state:
 
@@ -418,11 +421,17 @@ register port, the local sink and the local source.
   egress and VC. When both name the same slot, the one that did not go last
   is offered. Every offer is withheld for the cycle after any pop, and an
   accept is matched to the head that its slot offered in the cycle before.
+- A record whose port is not reported up is not offered, because its
+  completion would be sunk there. It is popped without a completion once no
+  earlier offer of it can still be granted or accepted, that is two cycles
+  after its last offer. A record is therefore popped exactly once, by its own
+  accept or by this rule.
 - The completer ID of a UR record is that of the receiving port's function:
   the captured bus and device number for port 0, and the upstream bridge's
   secondary bus with device ``p - 1`` for a downstream port ``p``.
 - ``local_queued[p]`` is high while an entry of the non-posted queue, of the
-  record queue or of the completion queue will complete to port ``p``.
+  record queue or of the completion queue will complete to port ``p``, and
+  while a ``ur_req`` handover for a request from port ``p`` waits.
 - Routing registers are copied to ``cps_route_if`` through one register
   stage. The completion of a configuration write leaves the local source
   only after the new value is in ``cps_route_if``.
@@ -430,44 +439,44 @@ register port, the local sink and the local source.
 Link-down flush
 ---------------
 
-A port that is reported down sinks everything at its ``cps_tx``, so its
-queues drain at one beat a cycle. Every non-posted request that it sinks
-goes to the local sink on ``ur_req`` and comes back as a UR completion from
-the local source. Completions go to the port that received the request,
+A port that is reported down sinks everything at its ``cps_tx`` output, so
+its buffer drains at one beat a cycle. Every non-posted request that it
+sinks goes to the local sink on ``ur_req`` and comes back as a UR completion
+from the local source. Completions go to the port that received the request,
 which is never the port being flushed, since no port forwards a request to
-itself. A completion to a port that is itself reported down is sunk there,
-and its entry holds that port's up report until it has gone.
+itself. A record for a port that is itself not reported up is popped without
+a completion, and the record, or the handover waiting on ``ur_req``, holds
+that port's up report until it has gone. A port whose link goes down
+therefore never receives a UR completion for a request it sent before.
 
-We checked that the flush cannot wait for itself through configuration
-traffic. The chain a flushed request follows is:
+We checked that the flush cannot wait for itself. The chain a flushed
+request follows is:
 
-1. ``cps_tx`` of the down port holds the crossbar only on the beat that hands
-   a request over, and only while its own ``ur_req`` slot is full.
+1. The crossbar is never held at ``cps_tx`` of the down port. Every accepted
+   TLP enters the buffer, whose room was reserved at the accept, and only
+   the output register waits for the ``ur_req`` slot.
 2. The slot empties when the sink's record queue has room. The record queue
    is separate from the non-posted queue, so no record waits for the
    register port or for ``cpl_space``.
-3. A record leaves when its completion is accepted. The local source offers
-   it next to the completion queue head, so a configuration completion that
-   waits for its egress does not hold it back.
+3. A record leaves when its completion is accepted, or unoffered when its
+   port is not reported up. The local source offers it next to the
+   completion queue head, so a configuration completion that waits for its
+   egress does not hold it back.
 4. The completion is granted at the requester's egress with that egress's
-   completion credits, which its link partner returns, or with infinite
-   credits when that egress is itself reported down.
+   completion credits, which its link partner returns. It is sent whatever
+   the power state of that port, and the offer counts as traffic there, so
+   a link in L1 is woken for it.
 
-In the earlier design step 2 shared the completion queue with configuration
-completions to the upstream port, and that port's egress could wait for a
-stream held by step 1, which closed a cycle.
+In the earlier design step 1 held the crossbar on the beat that hands a
+request over. A stream held there could block the local source's completion
+stream, whose accepts alone free record room, which closed a cycle with a
+single down port. Step 2 once also shared the completion queue with
+configuration completions to the upstream port.
 
-One dependency remains. An egress sends its accepted TLPs in order, and a
-stream may accept a grant while its current TLP is on its last beats. An
-egress ``r`` can therefore wait for a stream whose current TLP is held at
-step 1 of another egress. That wait closes a cycle only when the record
-queue is full, every record in it completes to such an egress, and the
-completion queue's head cannot take the freed slot either. The queue takes
-eight records, so this needs eight flushed requests from requesters whose
-egresses all wait behind held streams. A complete fix reserves a record
-when a down egress grants a non-posted request, as credits are reserved,
-so that step 1 never waits. That change is in ``cps_tx`` and the scheduler
-and has not been made.
+No dependency of the flush on itself remains. A record to a port that is up
+waits only for that port's TX, and the records behind it wait with it, so a
+link partner that holds ``tx_ready`` low stops the flush of every port until
+it takes TLPs again.
 
 Power
 -----

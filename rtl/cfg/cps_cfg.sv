@@ -54,10 +54,10 @@ module cps_cfg
     input  logic        [31:0] pm_rdata
 );
 
-  // The port state is read from link_state, and APB protection is not checked. The local sink
-  // keeps one credit pool for both VCs and drops payload, and the local source sends no broadcast.
+  // APB protection is not checked. The local sink keeps one credit pool for both VCs and drops
+  // payload, and the local source sends no broadcast.
   logic unused_inputs;
-  assign unused_inputs = ^{port_up, pprot, lsink.acc_vc, lsink.acc_dcrd, lacc.acc_bcast};
+  assign unused_inputs = ^{pprot, lsink.acc_vc, lsink.acc_dcrd, lacc.acc_bcast};
 
   // APB SLAVE
   logic               apb_valid;
@@ -312,6 +312,7 @@ module cps_cfg
       .record_info     (record_info),
       .record_port     (record_port),
       .record_ready    (record_ready),
+      .port_up         (port_up),
       .captured_bus    (captured_bus[0]),
       .captured_dev    (captured_dev[0]),
       .upstream_sec_bus(func_bridge[0].sec_bus),

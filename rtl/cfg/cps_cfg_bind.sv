@@ -46,6 +46,7 @@ bind cps_cfg cps_cfg_checker u_checker (
     .strm_valid       ({lstrm[1].valid, lstrm[0].valid}),
     .strm_ready       ({lstrm[1].ready, lstrm[0].ready}),
     .strm_desc        ('{lstrm[0].desc, lstrm[1].desc}),
+    .port_up          (port_up),
     .func_bridge      (func_bridge),
     .route_bridge     (bridge_q)
 );

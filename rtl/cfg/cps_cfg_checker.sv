@@ -58,6 +58,9 @@ module cps_cfg_checker
     input logic      [   NUM_VC-1:0] strm_ready,
     input cps_desc_t                 strm_desc        [    NUM_VC],
 
+    // PORTS REPORTED UP
+    input logic [NUM_PORTS-1:0] port_up,
+
     // ROUTING COPY
     input cps_bridge_cfg_t func_bridge [NUM_PORTS],
     input cps_bridge_cfg_t route_bridge[NUM_PORTS]
@@ -232,7 +235,7 @@ module cps_cfg_checker
     if (!pcie_rst_n) begin
       head_waiting_q <= 1'b0;
     end else begin
-      head_waiting_q <= src_head_valid && !source_pop;
+      head_waiting_q <= src_head_valid && !source_pop && !record_ready;
     end
     head_egress_q <= src_head_egress;
     head_vc_q     <= src_head_vc;
@@ -241,15 +244,20 @@ module cps_cfg_checker
   source_head_offered :
   assert property (disable iff (!pcie_rst_n || !reset_seen) head_waiting_q |-> cand_elig[head_egress_q][head_vc_q][CLS_CPL]);
 
-  logic              record_waiting_q;
-  logic [PORT_W-1:0] record_egress_q;
-  logic              record_vc_q;
+  logic [(1<<PORT_W)-1:0] port_up_slot;
+  logic                   record_port_up;
+  logic                   record_waiting_q;
+  logic [     PORT_W-1:0] record_egress_q;
+  logic                   record_vc_q;
+
+  assign port_up_slot   = (1 << PORT_W)'(port_up);
+  assign record_port_up = port_up_slot[record_port];
 
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin
       record_waiting_q <= 1'b0;
     end else begin
-      record_waiting_q <= record_valid && !source_pop;
+      record_waiting_q <= record_valid && record_port_up && !source_pop && !record_ready;
     end
     record_egress_q <= src_record_egress;
     record_vc_q     <= src_record_vc;
@@ -257,6 +265,15 @@ module cps_cfg_checker
 
   source_record_offered :
   assert property (disable iff (!pcie_rst_n || !reset_seen) record_waiting_q |-> cand_elig[record_egress_q][record_vc_q][CLS_CPL]);
+
+  // A record whose port is not reported up is never offered, and it is popped without an accept
+  // only when no offer of it can still be granted or accepted
+  source_record_down_withheld :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) record_valid && !record_port_up |=> record_flat == '0);
+
+  source_record_drop_unanswered :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) record_ready && src_record_pop_vc == '0 |->
+      !record_port_up && record_flat == '0 && $past(record_flat == '0));
 
   // A completion is never offered in the cycle after it was queued, so the routing copy of a
   // configuration write has been updated before its completion can be granted.

@@ -360,6 +360,12 @@ module cps_cfg_sink
           queued[port] = 1'b1;
         end
       end
+      // A handover still waiting for a record keeps its requester's port from being reported up
+      for (int egress = 0; egress < NUM_PORTS; egress++) begin
+        if (ur_valid[egress] && ur_port[egress] == PORT_W'(port)) begin
+          queued[port] = 1'b1;
+        end
+      end
     end
   end
 

@@ -19,6 +19,9 @@ module cps_cfg_source
     input  logic      [PORT_W-1:0] record_port,
     output logic                   record_ready,
 
+    // PORTS REPORTED UP
+    input logic [NUM_PORTS-1:0] port_up,
+
     // COMPLETER IDS OF THE FUNCTIONS
     input logic [7:0] captured_bus,
     input logic [4:0] captured_dev,
@@ -139,7 +142,6 @@ module cps_cfg_source
   end
 
   assign record_entry = build_entry(record_info, record_completer, record_port, 1'b0, '0, tc_vc1);
-  assign record_ready = |record_pop_vc;
 
   // CANDIDATES
   // Each head is offered in the slot of its egress and VC. When both heads name one slot, the
@@ -157,11 +159,33 @@ module cps_cfg_source
   cps_desc_t head_desc_q;
   cps_desc_t record_desc_q;
 
+  logic [(1<<PORT_W)-1:0] port_up_slot;  // one slot for every port number
+  logic record_live;  // its port is reported up
+  logic record_in_flight;  // an offer of it may still be granted or accepted
+  logic record_drop;
+
+  // A UR completion to a port that is not reported up would be sunk there, so its record is
+  // popped unoffered. The pop waits until no earlier offer can still be granted or accepted,
+  // because an accept pops the head and must find there the record it was offered for.
+  assign port_up_slot = (1 << PORT_W)'(port_up);
+  assign record_live  = record_valid && port_up_slot[record_port];
+  assign record_drop  = record_valid && !record_live && !record_in_flight;
+  assign record_ready = (|record_pop_vc) || record_drop;
+
+  always_comb begin
+    record_in_flight = 1'b0;
+    for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        record_in_flight |= record_slot_q[egress][vc] || record_taken_q[egress][vc];
+      end
+    end
+  end
+
   assign any_pop = pop || record_ready;
-  assign both_in_slot = head_valid && record_valid && head.desc.egress == record_entry.desc.egress
+  assign both_in_slot = head_valid && record_live && head.desc.egress == record_entry.desc.egress
       && head.desc.vc == record_entry.desc.vc;
   assign offer_head = head_valid && !any_pop && !(both_in_slot && record_first_q);
-  assign offer_record = record_valid && !any_pop && !(both_in_slot && !record_first_q);
+  assign offer_record = record_live && !any_pop && !(both_in_slot && !record_first_q);
 
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin

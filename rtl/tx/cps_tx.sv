@@ -82,25 +82,10 @@ module cps_tx
   cls_e head_cls;
   logic [DCRD_W-1:0] head_dcrd;
   logic [BEATS_W-1:0] head_beats;
-  logic enter;  // the TLP goes into the buffer
-  logic enter_q;
   logic push;
   stored_beat_t push_word;
   logic tlp_end;
-
-  // SINK OF A TLP THAT DOES NOT ENTER
-  logic [BEAT_DW-1:0] in_lane_err;
-  logic [BEAT_DW-1:0] in_hdr_mask;
   logic in_desc_err;
-  logic in_hdr_err;
-  logic in_pay0_err;
-  logic in_late_err;
-  logic sink_capture;  // a sunk request waits for its good end
-  logic sink_ur_end;
-  logic sink_ur_issue;
-  logic [127:0] sink_hdr;
-  logic [127:0] sink_sop_hdr;
-  logic [PORT_W-1:0] sink_port;
 
   // BUFFER AND RECORDS
   logic head_valid;
@@ -142,6 +127,7 @@ module cps_tx
   tx_beat_t out_beat;
   logic out_sink;
   logic out_np;
+  logic out_orphan;  // the link of its ingress port went down
   logic [PORT_W-1:0] out_src;
   logic [BACKLOG_DW_W-1:0] out_dwords;
   logic out_by_sink;
@@ -158,7 +144,6 @@ module cps_tx
   logic [BEAT_ROOM_W-1:0] reserved_beats;
   logic [TLP_ROOM_W-1:0] reserved_tlps;
   logic [BEAT_ROOM_W-1:0] released_beats;
-  logic released_tlp;
 
   function automatic logic [127:0] header_of(input logic [127:0] data);
     logic [127:0] header;
@@ -184,12 +169,13 @@ module cps_tx
   endfunction
 
   // INPUT
-  // A TLP enters the buffer only if its credits were consumed and the link is up at its sop.
-  // Every other TLP is sunk here, a good non-posted request with a UR record to the local source.
+  // Every accepted TLP enters the buffer, also while the link is down, and is sunk at the output
+  // if its credits were not consumed on a link that is up. Its room was reserved at the accept,
+  // so the crossbar is never held at a down port.
   assign xfer = egr.valid && egr.ready;
   assign tlp_end = xfer && egr.beat.eop;
-  assign enter = egr.beat.sop ? link_up && head_charged : enter_q;
-  assign push = xfer && enter;
+  assign push = xfer;
+  assign in_desc_err = egr.desc_par != ^egr.desc;
 
   always_comb begin
     push_word.beat     = egr.beat;
@@ -197,55 +183,7 @@ module cps_tx
     push_word.desc_err = in_desc_err;
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      enter_q <= 1'b0;
-    end else if (xfer && egr.beat.sop) begin
-      enter_q <= enter;
-    end
-  end
-
-  // Only the beat that hands a request over waits for the UR slot. Holding every beat there would
-  // let a stream blocked at this egress stall the local source's completions, which free the slot.
-  assign egr.ready = enter ? buffer_count != $bits(
-      buffer_count
-  )'(EGRESS_BUFFER_BEATS) : !sink_ur_end || (ur_free && !out_ur_want);
-
-  // SINK CHECK
-  assign in_lane_err = lane_errors(egr.beat.data, egr.beat.par, egr.beat.dwen);
-  assign in_hdr_mask = header_lanes(egr.desc.hdr4);
-  assign in_desc_err = egr.desc_par != ^egr.desc;
-  assign {in_hdr_err, in_pay0_err, in_late_err} = parity_verdict(
-      egr.abort, egr.beat.sop, in_desc_err, in_lane_err, in_hdr_mask
-  );
-  assign sink_ur_end = !enter && egr.beat.eop && !egr.abort && !in_hdr_err && !in_late_err
-      && (egr.beat.sop ? egr.desc.cls == CLS_NP : sink_capture);
-  assign sink_ur_issue = xfer && sink_ur_end;
-
-  // A header handed over carries the EP patch, so a poisoned request shows as one
-  always_comb begin
-    sink_sop_hdr = header_of(egr.beat.data[127:0]);
-    if (egr.desc.ep || in_pay0_err) begin
-      sink_sop_hdr[96+EP_BIT] = 1'b1;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      sink_capture <= 1'b0;
-    end else if (xfer && egr.beat.sop) begin
-      sink_capture <= !enter && !egr.beat.eop && !egr.abort && !in_hdr_err && egr.desc.cls == CLS_NP;
-    end else if (xfer && (egr.abort || in_late_err || egr.beat.eop)) begin
-      sink_capture <= 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (xfer && egr.beat.sop && !enter && egr.desc.cls == CLS_NP) begin
-      sink_hdr  <= sink_sop_hdr;
-      sink_port <= egr.src;
-    end
-  end
+  assign egr.ready = buffer_count != $bits(buffer_count)'(EGRESS_BUFFER_BEATS);
 
   // CREDITS
   cps_tx_credit #(
@@ -325,7 +263,7 @@ module cps_tx
       end
       if (push && egr.beat.sop) begin
         record_tail                 <= record_tail + RECORD_W'(1);
-        record_charged[record_tail] <= 1'b1;
+        record_charged[record_tail] <= head_charged && link_up;
         record_aborted[record_tail] <= egr.abort;
         record_orphan[record_tail]  <= 1'b0;
       end else if (push && egr.abort) begin
@@ -422,9 +360,11 @@ module cps_tx
 
   // TX OUTPUT REGISTER
   // A beat marked sink, or any beat while the link is down, leaves without being shown on TX.
+  // A request whose ingress link has gone down is not handed over, so that no UR completion
+  // crosses the requester's own link reset.
   assign out_by_sink = out_sink || !link_up;
   assign ur_free = !ur_req.valid || ur_req.ready;
-  assign out_ur_want = out_valid && out_by_sink && out_beat.eop && !out_beat.nullify
+  assign out_ur_want = out_valid && out_by_sink && out_beat.eop && !out_beat.nullify && !out_orphan
       && (out_beat.sop ? out_np : out_capture);
   assign out_leave = out_valid && (out_by_sink ? !out_ur_want || ur_free : tx_ready);
   assign out_ur_issue = out_leave && out_ur_want;
@@ -445,6 +385,16 @@ module cps_tx
       out_np     <= rec.cls == CLS_NP;
       out_src    <= rec.src;
       out_dwords <= rec.dwords;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      out_orphan <= 1'b0;
+    end else if (head_valid && !discard && out_free) begin
+      out_orphan <= rec_orphan || source_down[rec.src];
+    end else if (out_valid && source_down[out_src]) begin
+      out_orphan <= 1'b1;
     end
   end
 
@@ -478,7 +428,7 @@ module cps_tx
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       ur_req.valid <= 1'b0;
-    end else if (out_ur_issue || sink_ur_issue) begin
+    end else if (out_ur_issue) begin
       ur_req.valid <= 1'b1;
     end else if (ur_req.ready) begin
       ur_req.valid <= 1'b0;
@@ -489,27 +439,19 @@ module cps_tx
     if (out_ur_issue) begin
       ur_req.hdr  <= out_beat.sop ? header_of(out_beat.data[127:0]) : out_capture_hdr;
       ur_req.port <= out_beat.sop ? out_src : out_capture_port;
-    end else if (sink_ur_issue) begin
-      ur_req.hdr  <= egr.beat.sop ? sink_sop_hdr : sink_hdr;
-      ur_req.port <= egr.beat.sop ? egr.src : sink_port;
     end
   end
 
   // RESERVATIONS
   // Every accepted TLP holds its beats, one more for an abort beat after its data, and one record
-  // until it leaves the buffer or is sunk. The crossbar grants only against what is left.
+  // until it leaves the buffer. The crossbar grants only against what is left.
   always_comb begin
     released_beats = '0;
-    if (tlp_end && !enter) begin
-      released_beats = BEAT_ROOM_W'(head_beats) + BEAT_ROOM_W'(1);
-    end
     if (pop) begin
-      released_beats += head.beat.eop ? BEAT_ROOM_W'(rec.beats) + BEAT_ROOM_W'(1) - BEAT_ROOM_W'(head_popped)
-                                      : BEAT_ROOM_W'(1);
+      released_beats = head.beat.eop ? BEAT_ROOM_W'(rec.beats) + BEAT_ROOM_W'(1) - BEAT_ROOM_W'(head_popped)
+                                     : BEAT_ROOM_W'(1);
     end
   end
-
-  assign released_tlp = tlp_end && !enter;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -518,8 +460,7 @@ module cps_tx
     end else begin
       reserved_beats <= reserved_beats + (egr.acc_valid ? BEAT_ROOM_W'(egr.acc_beats) + BEAT_ROOM_W'(1) : '0)
           - released_beats;
-      reserved_tlps <= reserved_tlps + TLP_ROOM_W'(egr.acc_valid) - TLP_ROOM_W'(released_tlp)
-          - TLP_ROOM_W'(pop && head.beat.eop);
+      reserved_tlps <= reserved_tlps + TLP_ROOM_W'(egr.acc_valid) - TLP_ROOM_W'(pop && head.beat.eop);
     end
   end
 
@@ -528,14 +469,14 @@ module cps_tx
 
   // EGRESS STATE
   // A TLP counts its bound from the accept and its exact size from the sop on, until its end
-  // leaves the output register, is sunk or is dropped.
+  // leaves the output register or is dropped.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       backlog_dw <= '0;
     end else begin
       backlog_dw <= backlog_dw + (egr.acc_valid ? dwords_bound(egr.acc_dcrd, egr.acc_beats) : '0) +
           (push && egr.beat.sop ? dwords_of(egr.desc.len_dw, egr.desc.td, egr.desc.hdr4) : '0) -
-          ((push && egr.beat.sop) || (tlp_end && !enter) ? dwords_bound(head_dcrd, head_beats) : '0) -
+          (push && egr.beat.sop ? dwords_bound(head_dcrd, head_beats) : '0) -
           (pop && head.beat.sop && drop_start ? rec.dwords : '0) - (out_leave && out_beat.eop ? out_dwords : '0);
     end
   end

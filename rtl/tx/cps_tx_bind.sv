@@ -27,7 +27,6 @@ bind cps_tx cps_tx_checker #(
     .give_vc       (rec.vc),
     .give_cls      (rec.cls),
     .give_dcrd     (rec.dcrd),
-    .enter         (enter),
     .push          (push),
     .pop           (pop),
     .head_valid    (head_valid),

@@ -35,7 +35,6 @@ module cps_tx_checker
     input logic [DCRD_W-1:0]                             give_dcrd,
 
     // BUFFER
-    input logic                                     enter,
     input logic                                     push,
     input logic                                     pop,
     input logic                                     head_valid,
@@ -160,8 +159,9 @@ module cps_tx_checker
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) tlp_end |-> pending_count != '0);
 
   // BUFFER
-  a_enter_not_held :
-  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) egr.valid && enter |-> egr.ready);
+  // Room was reserved at the accept, so an accepted beat is never held, not even at a down port
+  a_beat_not_held :
+  assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) egr.valid |-> egr.ready);
 
   a_buffer_no_overflow :
   assert property (@(posedge clk) disable iff (!reset_seen || !rst_n) push |-> buffer_count < $bits(
