@@ -409,7 +409,9 @@ a completion of status UR unless its sop beat had been taken on ``tx_*``
 - The error is logged as Unsupported Request, with the request's header, in
   the function of the receiving port.
 - A request whose receiving port's link went down first is discarded with
-  that port's slice and gets no completion.
+  that port's slice and gets no completion. The same holds when that link
+  goes down later, before the completion has been sent, so the completion
+  never reaches a link that has gone down since the request arrived.
 - The switch keeps flushed requests in entries of their own. Their
   completions never wait for a configuration request, so a port is flushed
   and reported up again while a configuration request waits for completion
