@@ -216,8 +216,9 @@ notes only. Rows marked open are in the known issues.
        band's backlog counted as busy, and a VC0 TLP behind it can run into
        a protected slot.
      - high
-     - Open. Compare in cycles, with the stream's unreceived beats scaled by
-       its ingress rate, or add the worst wait to the guard band.
+     - Fixed. A stream accepts behind its current TLP only when that TLP
+       was whole in the ingress buffer at its grant. The guard band already
+       counts a TLP that was not, so it needs no change.
      - not covered; ``sched_slow_ingress`` passes with its pacing
    * - M2
      - A source slice reset by ``link_rst_req`` alone leaves a cut-through

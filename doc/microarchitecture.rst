@@ -263,8 +263,11 @@ cycle into the egress buffer of ``cps_tx``, so a connection holds its stream
 and its egress only for the TLP's beats at fabric rate.
 
 - Each stream has a queue of at most two accepted TLPs. It may accept when
-  its queue is empty, or when it holds one TLP that has started and has at
-  most ``ACC_TAIL`` beats left to send.
+  its queue is empty, or when it holds one TLP that has started, has at most
+  ``ACC_TAIL`` beats left to send and was whole in the ingress buffer when
+  its grant was decided (``gnt_stored``). A TLP cut through at its grant
+  moves at the pace of its ingress link, and a TLP accepted behind it would
+  leave its own egress idle while it waits.
 - Each egress has a queue of at most ``EGQ_DEPTH`` accepted TLPs and says
   ``may_grant`` while that queue has room, the beats still to pass its mux
   are at most ``GNT_TAIL``, and the egress buffer has room for one more TLP.

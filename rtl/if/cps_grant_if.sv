@@ -9,6 +9,7 @@ interface cps_grant_if;
   logic               gnt_bcast;
   logic [DCRD_W-1:0]  gnt_dcrd;   // data credits of the granted TLP
   logic [BEATS_W-1:0] gnt_beats;
+  logic               gnt_stored; // whole in the ingress buffer when picked
 
   logic               gnt_acc;    // same cycle as gnt_valid: accepted
   logic               may_grant;  // the egress has room for one more matched TLP
@@ -21,6 +22,7 @@ interface cps_grant_if;
       output gnt_bcast,
       output gnt_dcrd,
       output gnt_beats,
+      output gnt_stored,
       input gnt_acc,
       input may_grant
   );
@@ -33,6 +35,7 @@ interface cps_grant_if;
       input gnt_bcast,
       input gnt_dcrd,
       input gnt_beats,
+      input gnt_stored,
       output gnt_acc,
       output may_grant
   );

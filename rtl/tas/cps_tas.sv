@@ -23,6 +23,7 @@ module cps_tas
   // CANDIDATES
   logic [NUM_QUEUES-1:0] elig[NUM_EGRESS];
   cps_desc_t desc[NUM_EGRESS][NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] stored[NUM_EGRESS];
   logic [NUM_QUEUES-1:0] ready[NUM_EGRESS];  // eligible with the credits
   logic [NUM_QUEUES-1:0] open[NUM_EGRESS];  // allowed by the schedule
   logic [NUM_QUEUES-1:0] sched_ready[NUM_EGRESS];
@@ -52,6 +53,7 @@ module cps_tas
   logic [DCRD_W-1:0] win_dcrd;
   logic [BEATS_W-1:0] win_beats;
   logic win_bcast;
+  logic win_stored;
   logic [WEIGHT_W-1:0] win_weight;
   logic [WEIGHT_W-1:0] wrr_next_used;
 
@@ -152,6 +154,7 @@ module cps_tas
         localparam int Queue = vc * NUM_CLS + cls;
         assign elig[ingress][Queue] = cand[ingress].elig[EGRESS][vc][cls];
         assign desc[ingress][Queue] = cand[ingress].desc[EGRESS][vc][cls];
+        assign stored[ingress][Queue] = cand[ingress].stored[EGRESS][vc][cls];
         assign regrant[ingress][Queue] = gnt.gnt_valid && gnt.gnt_src == PORT_W'(ingress) && gnt.gnt_vc == 1'(vc)
             && gnt.gnt_cls == cls_e'(cls);
         assign ready[ingress][Queue] = elig[ingress][Queue] && !regrant[ingress][Queue] && hdr_free[vc][cls]
@@ -193,6 +196,7 @@ module cps_tas
     win_dcrd   = '0;
     win_beats  = '0;
     win_bcast  = 1'b0;
+    win_stored = 1'b0;
     win_weight = '0;
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
       if (ingress_pick[ingress]) begin
@@ -205,6 +209,7 @@ module cps_tas
             win_dcrd = desc[ingress][queue].data_credits;
             win_beats = desc[ingress][queue].beats;
             win_bcast = desc[ingress][queue].bcast;
+            win_stored = stored[ingress][queue];
           end
         end
       end
@@ -258,6 +263,7 @@ module cps_tas
       gnt.gnt_bcast <= win_bcast;
       gnt.gnt_dcrd  <= win_dcrd;
       gnt.gnt_beats <= win_beats;
+      gnt.gnt_stored <= win_stored;
     end
   end
 

@@ -36,6 +36,7 @@ module cps_xbar
   logic [NUM_EGRESS-1:0] gnt_bcast;
   logic [DCRD_W-1:0] gnt_dcrd[NUM_EGRESS];
   logic [NUM_EGRESS-1:0][BEATS_W-1:0] gnt_beats;
+  logic [NUM_EGRESS-1:0] gnt_stored;
   logic [NUM_EGRESS-1:0] gnt_acc;
   logic [NUM_EGRESS-1:0] may_grant;
   logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] backlog;
@@ -84,6 +85,7 @@ module cps_xbar
     assign gnt_bcast[egress] = gnt[egress].gnt_bcast;
     assign gnt_dcrd[egress] = gnt[egress].gnt_dcrd;
     assign gnt_beats[egress] = gnt[egress].gnt_beats;
+    assign gnt_stored[egress] = gnt[egress].gnt_stored;
     assign gnt_stream[egress] = STREAM_W'({gnt[egress].gnt_src, gnt[egress].gnt_vc});
     assign gnt[egress].gnt_acc = gnt_acc[egress];
     assign gnt[egress].may_grant = may_grant[egress];
@@ -121,6 +123,7 @@ module cps_xbar
         .src_rst_n   (src_rst_n[stream/NUM_VC]),
         .gnt_req     (gnt_req[stream]),
         .gnt_beats   (gnt_beats),
+        .gnt_stored  (gnt_stored),
         .acc_win     (acc_win[stream]),
         .egr_backlog (backlog),
         .egr_hungry  (hungry),

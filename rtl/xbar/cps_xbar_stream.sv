@@ -15,6 +15,7 @@ module cps_xbar_stream
     // GRANTS THAT NAME THIS STREAM
     input  logic [NUM_EGRESS-1:0]              gnt_req,
     input  logic [NUM_EGRESS-1:0][BEATS_W-1:0] gnt_beats,
+    input  logic [NUM_EGRESS-1:0]              gnt_stored,
     output logic [NUM_EGRESS-1:0]              acc_win,
 
     // BEATS EACH EGRESS HAS MATCHED AND NOT YET TAKEN
@@ -48,6 +49,8 @@ module cps_xbar_stream
   logic [   BEATS_W-1:0] second_beats;
   logic [   BEATS_W-1:0] front_left;  // beats of the front TLP not yet taken from the buffer
   logic                  front_started;
+  logic                  front_late;  // the front TLP was not stored at its grant
+  logic                  second_late;
 
   // INPUT REGISTER STATE
   logic                  in_full;
@@ -68,6 +71,7 @@ module cps_xbar_stream
   logic                  accept;
   logic [    PORT_W-1:0] accept_egress;
   logic [   BEATS_W-1:0] accept_beats;
+  logic                  accept_stored;
 
   function automatic logic [NUM_EGRESS-1:0] lowest_one(input logic [NUM_EGRESS-1:0] vector);
     logic [NUM_EGRESS-1:0] result;
@@ -92,8 +96,10 @@ module cps_xbar_stream
     return result;
   endfunction
 
-  assign may_accept = src_rst_n && (queue_count == '0 ||
-                      (queue_count == COUNT_W'(1) && front_started && front_left <= BEATS_W'(ACC_TAIL)));
+  // A front that was cut through at its grant may move slower than the link, so nothing is
+  // accepted behind it. The egress would otherwise idle while it waits for the front's tail.
+  assign may_accept = src_rst_n && (queue_count == '0 || (queue_count == COUNT_W'(1) && front_started
+                      && !front_late && front_left <= BEATS_W'(ACC_TAIL)));
 
   // A stream takes a grant from an egress that will be free within a few beats of the stream's
   // turn, so the stream seldom waits. The egress may wait for the stream as long as what it has
@@ -120,10 +126,12 @@ module cps_xbar_stream
   always_comb begin
     accept_egress = '0;
     accept_beats  = '0;
+    accept_stored = 1'b0;
     for (int e = 0; e < NUM_EGRESS; e++) begin
       if (acc_win[e]) begin
         accept_egress = PORT_W'(e);
         accept_beats  = gnt_beats[e];
+        accept_stored = gnt_stored[e];
       end
     end
   end
@@ -148,17 +156,25 @@ module cps_xbar_stream
       queue_count   <= '0;
       front_left    <= '0;
       front_started <= 1'b0;
+      front_late    <= 1'b0;
+      second_late   <= 1'b0;
     end else begin
+      if (accept && queue_count != '0) begin
+        second_late <= !accept_stored;
+      end
       if (front_done) begin
         front_started <= 1'b0;
         if (queue_count == COUNT_W'(2)) begin
           front_left <= second_beats;
+          front_late <= second_late;
         end else begin
           front_left <= accept_beats;
+          front_late <= !accept_stored;
         end
       end else begin
         if (accept && queue_count == '0) begin
           front_left <= accept_beats;
+          front_late <= !accept_stored;
         end else if (take && front_left != '0) begin
           front_left <= front_left - BEATS_W'(1);
         end

@@ -104,6 +104,7 @@ module tb;
   cls_e gnt_cls[NUM_EGRESS];
   logic [DCRD_W-1:0] gnt_dcrd[NUM_EGRESS];
   logic [BEATS_W-1:0] gnt_beats[NUM_EGRESS];
+  logic [NUM_EGRESS-1:0] gnt_stored;
   logic [NUM_EGRESS-1:0] dut_gnt_valid;
   logic [NUM_EGRESS-1:0] gnt_acc;
   logic [NUM_EGRESS-1:0] may_grant;
@@ -155,6 +156,7 @@ module tb;
     assign gnt[egress].gnt_bcast = tput ? tas_gnt[egress].gnt_bcast : 1'b0;
     assign gnt[egress].gnt_dcrd = tput ? tas_gnt[egress].gnt_dcrd : gnt_dcrd[egress];
     assign gnt[egress].gnt_beats = tput ? tas_gnt[egress].gnt_beats : gnt_beats[egress];
+    assign gnt[egress].gnt_stored = tput ? tas_gnt[egress].gnt_stored : gnt_stored[egress];
     assign tas_gnt[egress].gnt_acc = gnt[egress].gnt_acc;
     assign tas_gnt[egress].may_grant = tput && gnt[egress].may_grant;
     assign dut_gnt_valid[egress] = gnt[egress].gnt_valid;
@@ -1105,6 +1107,7 @@ module tb;
               gnt_cls[egress] <= tlp.desc.cls;
               gnt_dcrd[egress] <= tlp.desc.data_credits;
               gnt_beats[egress] <= tlp.desc.beats;
+              gnt_stored[egress] <= chance(500);
             end
           end
         end
