@@ -274,5 +274,8 @@ notes only. Rows marked open are in the known issues.
        is empty, so one ingress spreading TLPs over idle egresses pays the
        accept-to-mux latency per TLP.
      - medium
-     - Open. Let the stream accept ahead when the egress is idle.
+     - Fixed. A stream whose started TLP has at most ``STREAM_WAIT``
+       beats left accepts ahead into an egress that has nothing matched and
+       its whole buffer free. One-beat TLPs never start, so a stream still
+       takes at most one read every two cycles.
      - not measured; ``throughput`` loads every ingress

@@ -283,7 +283,9 @@ and its egress only for the TLP's beats at fabric rate.
   so a stream seldom waits for an egress that is busy with other streams.
   The egress may in turn wait for the stream, but only while the beats it has
   matched or buffered are at least the stream's remaining beats, so its link
-  stays busy meanwhile. In the small build the ingress has VC1 data credits
+  stays busy meanwhile. An egress that has nothing matched and its whole
+  buffer free has no link to keep busy, so a stream may accept ahead into it
+  while its started TLP has at most ``STREAM_WAIT`` beats left. In the small build the ingress has VC1 data credits
   for about one TLP of a class (``VC1_SCARCE``), so a VC1 stream there takes a
   grant from any egress and its partner can send the next VC1 TLP sooner.
 - Among the grants it may take, a stream prefers egresses whose buffer room

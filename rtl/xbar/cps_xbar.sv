@@ -41,6 +41,7 @@ module cps_xbar
   logic [NUM_EGRESS-1:0] may_grant;
   logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] backlog;
   logic [NUM_EGRESS-1:0] hungry;
+  logic [NUM_EGRESS-1:0] empty;  // nothing matched and the whole buffer free
   logic [NUM_EGRESS-1:0][RESERVE_W-1:0] reserved;  // beats matched or in the egress buffer
   logic [STREAM_W-1:0] gnt_stream[NUM_EGRESS];
 
@@ -128,6 +129,7 @@ module cps_xbar
         .egr_backlog (backlog),
         .egr_hungry  (hungry),
         .egr_reserved(reserved),
+        .egr_empty   (empty),
         .strm        (strm[stream]),
         .in_valid    (in_valid[stream]),
         .in_egress   (in_egress[stream]),
@@ -202,6 +204,7 @@ module cps_xbar
     end
 
     assign hungry[egress] = room_beats >= BEAT_ROOM_W'(HUNGRY_ROOM);
+    assign empty[egress]  = backlog[egress] == '0 && room_beats == BEAT_ROOM_W'(EGRESS_BUFFER_BEATS);
 
     cps_xbar_egress #(
         .EGRESS   (egress),

@@ -20,8 +20,9 @@ module cps_xbar_stream
 
     // BEATS EACH EGRESS HAS MATCHED AND NOT YET TAKEN
     input logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] egr_backlog,
-    input logic [NUM_EGRESS-1:0]                egr_hungry,   // its buffer is low
-    input logic [NUM_EGRESS-1:0][RESERVE_W-1:0] egr_reserved, // beats matched or in its buffer
+    input logic [NUM_EGRESS-1:0]                egr_hungry,    // its buffer is low
+    input logic [NUM_EGRESS-1:0][RESERVE_W-1:0] egr_reserved,  // beats matched or in its buffer
+    input logic [NUM_EGRESS-1:0]                egr_empty,     // nothing matched and its buffer free
 
     // BUFFER READ STREAM
     cps_stream_if.fabric strm,
@@ -62,6 +63,7 @@ module cps_xbar_stream
   // ACCEPT ARBITER
   logic                  may_accept;
   logic [ BACKLOG_W-1:0] stream_left;
+  logic                  short_left;  // the started front has at most STREAM_WAIT beats left
   logic [NUM_EGRESS-1:0] timely;  // the egress takes the TLP within a few beats of the stream's turn
   logic [NUM_EGRESS-1:0] request;
   logic [NUM_EGRESS-1:0] request_high;
@@ -105,13 +107,15 @@ module cps_xbar_stream
   // turn, so the stream seldom waits. The egress may wait for the stream as long as what it has
   // matched and buffered keeps its link busy meanwhile. Where the ingress has credits for about
   // one VC1 TLP of a class, its VC1 stream takes any grant, because the partner sends the next
-  // VC1 TLP only once this one has been read.
+  // VC1 TLP only once this one has been read. An idle egress has no link to keep busy, so a
+  // stream may accept ahead into it while its started TLP has at most STREAM_WAIT beats left.
   assign stream_left = (queue_count == '0) ? '0 : BACKLOG_W'(front_left);
+  assign short_left = front_started && front_left <= BEATS_W'(STREAM_WAIT);
 
   always_comb begin
     for (int e = 0; e < NUM_EGRESS; e++) begin
       timely[e] = ANY_EGRESS || (egr_backlog[e] <= stream_left + BACKLOG_W'(STREAM_WAIT)
-          && RESERVE_W'(stream_left) <= egr_reserved[e]);
+          && (RESERVE_W'(stream_left) <= egr_reserved[e] || (egr_empty[e] && short_left)));
     end
   end
 
