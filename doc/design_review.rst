@@ -266,8 +266,11 @@ notes only. Rows marked open are in the known issues.
        grant while that egress is more than ``STREAM_WAIT`` beats from free,
        and others take the window, so it can starve.
      - medium
-     - Open. Make ``STREAM_WAIT`` at least ``GNT_TAIL`` or hold the round
-       robin on a decline.
+     - Fixed for a stream with one destination. A stream that has no
+       eligible head for any other egress takes its egress's grant however
+       far that egress is from free. A stream with heads for several
+       egresses can still lose one egress to others at every turn, because
+       the bit that would bound this lowered throughput (R-M7-1).
      - ``wrr`` covers saturating streams only
    * - M8
      - A stream whose next egress is idle may only accept once its own queue
@@ -279,3 +282,75 @@ notes only. Rows marked open are in the known issues.
        its whole buffer free. One-beat TLPs never start, so a stream still
        takes at most one read every two cycles.
      - not measured; ``throughput`` loads every ingress
+
+Review of the fixes for M1, M5, M7 and M8
+-----------------------------------------
+
+The plan for these fixes was reviewed by one reviewer who had no part in it,
+from the requirements, the architecture and this review. We built the plan
+with the findings below folded in.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R-M5-1
+     - A record to a port that is up but takes no TLPs, with its function in
+       D3hot and its link in L1, heads the record queue for good. The
+       records behind it never leave, and the down port is never reported
+       up again.
+     - medium
+     - No fault in the design. The switch sends its own completions
+       whatever the power state of the port, so that egress grants the
+       record, and the offer counts as traffic there, so its link leaves L1.
+       A record to a port whose partner holds ``tx_ready`` low does hold the
+       records behind it until that TX moves, as the notes now say.
+     - not covered at the pins
+   * - R-M5-2
+     - A record whose port drops while a grant of it is in flight is popped
+       by the down rule, and the accept of that grant then pops the next
+       record, whose requester never gets its completion.
+     - medium
+     - Fixed. A record whose port is not reported up is no longer offered,
+       and it is popped without an accept only when no offer of it from
+       the two cycles before can still be granted or accepted. The
+       configuration checker asserts both.
+     - assertions in every test; no pin-level sweep around the grant
+   * - R-M5-3
+     - A UR completion crosses its requester's own link reset when the
+       request waits in a down egress's buffer while the requester's link
+       goes down and retrains.
+     - low
+     - Fixed. A request whose ingress link went down is never handed over,
+       from the buffer or the output register. A handover waiting on
+       ``ur_req`` and a record both keep their requester's port from being
+       reported up, and a record for a port not reported up is popped
+       without a completion. The interface specification states the
+       outcome.
+     - not covered at the pins
+   * - R-M5-4
+     - A flushed read whose header is corrupted in the egress buffer makes
+       a UR record, so a completion goes to the wrong requester or tag.
+     - low
+     - No change needed. The handover is made from the output register,
+       after the last-hop check. A header error drops the TLP before it
+       reaches that register and a later error nullifies it, so neither
+       makes a record.
+     - not covered at the pins
+   * - R-M7-1
+     - The planned ``passed`` bit is active under saturation, so a stream
+       waits for an egress on every second timeliness decline and takes
+       fewer grants from others.
+     - medium
+     - Left out. The restricted form (set after three timeliness declines
+       of an egress since the stream last took it, honoured only with the
+       stream's queue empty) lowered ``throughput``: 88.7 % against 91.0 %
+       in the large build at seed 11, and 86.8, 86.4 and 84.0 % against
+       88.9, 91.3 and 87.3 % in the small build at seeds 1 to 3. Only the
+       ``alone`` rule of M7 was built.
+     - ``throughput`` with and without it

@@ -285,7 +285,12 @@ and its egress only for the TLP's beats at fabric rate.
   matched or buffered are at least the stream's remaining beats, so its link
   stays busy meanwhile. An egress that has nothing matched and its whole
   buffer free has no link to keep busy, so a stream may accept ahead into it
-  while its started TLP has at most ``STREAM_WAIT`` beats left. In the small build the ingress has VC1 data credits
+  while its started TLP has at most ``STREAM_WAIT`` beats left.
+  A stream that has no eligible head for any other egress (``alone``,
+  registered from the candidates of its ingress) gives up nothing by
+  waiting, so it takes its egress's grant however many beats that egress
+  still has to pass its mux. The buffered beats must still cover the
+  stream's remaining beats. In the small build the ingress has VC1 data credits
   for about one TLP of a class (``VC1_SCARCE``), so a VC1 stream there takes a
   grant from any egress and its partner can send the next VC1 TLP sooner.
 - Among the grants it may take, a stream prefers egresses whose buffer room

@@ -376,6 +376,7 @@ module cps_top
       .src_rst_n    (fabric_rst_n),
       .beat_room    (egress_beat_room),
       .tlp_room     (egress_tlp_room),
+      .cand         (cand),
       .gnt          (grant),
       .acc          (accept),
       .strm         (stream),

@@ -21,6 +21,7 @@ module cps_xbar
     input logic [BEAT_ROOM_W-1:0] beat_room[NUM_PORTS],
     input logic [ TLP_ROOM_W-1:0] tlp_room [NUM_PORTS],
 
+    cps_cand_if.sched    cand     [ NUM_EGRESS],
     cps_grant_if.fabric  gnt      [ NUM_EGRESS],
     cps_accept_if.fabric acc      [ NUM_EGRESS],
     cps_stream_if.fabric strm     [NUM_STREAMS],
@@ -47,6 +48,7 @@ module cps_xbar
 
   // MATCHING
   logic [NUM_EGRESS-1:0] gnt_req[NUM_STREAMS];  // egresses whose grant names the stream
+  logic [NUM_EGRESS-1:0] head_elig[NUM_STREAMS];  // egresses the stream has an eligible head for
   logic [NUM_EGRESS-1:0] acc_win[NUM_STREAMS];
 
   // INPUT REGISTERS
@@ -102,6 +104,15 @@ module cps_xbar
     end
 
     always_comb begin
+      head_elig[stream] = '0;
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        for (int cls = 0; cls < NUM_CLS; cls++) begin
+          head_elig[stream][egress] |= cand[stream/NUM_VC].elig[egress][stream%NUM_VC][cls];
+        end
+      end
+    end
+
+    always_comb begin
       in_take[stream] = 1'b0;
       in_cut[stream]  = 1'b0;
       for (int egress = 0; egress < NUM_EGRESS; egress++) begin
@@ -125,6 +136,7 @@ module cps_xbar
         .gnt_req     (gnt_req[stream]),
         .gnt_beats   (gnt_beats),
         .gnt_stored  (gnt_stored),
+        .head_elig   (head_elig[stream]),
         .acc_win     (acc_win[stream]),
         .egr_backlog (backlog),
         .egr_hungry  (hungry),

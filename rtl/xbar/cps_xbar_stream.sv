@@ -16,6 +16,7 @@ module cps_xbar_stream
     input  logic [NUM_EGRESS-1:0]              gnt_req,
     input  logic [NUM_EGRESS-1:0][BEATS_W-1:0] gnt_beats,
     input  logic [NUM_EGRESS-1:0]              gnt_stored,
+    input  logic [NUM_EGRESS-1:0]              head_elig,   // egresses with an eligible head here
     output logic [NUM_EGRESS-1:0]              acc_win,
 
     // BEATS EACH EGRESS HAS MATCHED AND NOT YET TAKEN
@@ -65,6 +66,9 @@ module cps_xbar_stream
   logic [ BACKLOG_W-1:0] stream_left;
   logic                  short_left;  // the started front has at most STREAM_WAIT beats left
   logic [NUM_EGRESS-1:0] timely;  // the egress takes the TLP within a few beats of the stream's turn
+  logic [NUM_EGRESS-1:0] backlog_ok;
+  logic [NUM_EGRESS-1:0] reserve_ok;
+  logic [NUM_EGRESS-1:0] alone;  // no eligible head for any other egress
   logic [NUM_EGRESS-1:0] request;
   logic [NUM_EGRESS-1:0] request_high;
   logic [NUM_EGRESS-1:0] request_hungry;
@@ -112,10 +116,24 @@ module cps_xbar_stream
   assign stream_left = (queue_count == '0) ? '0 : BACKLOG_W'(front_left);
   assign short_left = front_started && front_left <= BEATS_W'(STREAM_WAIT);
 
+  // A stream with no eligible head for any other egress gives up nothing by waiting, so it takes
+  // the grant of its one egress however long that egress is from free. It still needs the beats
+  // that keep the egress's link busy meanwhile.
   always_comb begin
     for (int e = 0; e < NUM_EGRESS; e++) begin
-      timely[e] = ANY_EGRESS || (egr_backlog[e] <= stream_left + BACKLOG_W'(STREAM_WAIT)
-          && (RESERVE_W'(stream_left) <= egr_reserved[e] || (egr_empty[e] && short_left)));
+      backlog_ok[e] = egr_backlog[e] <= stream_left + BACKLOG_W'(STREAM_WAIT);
+      reserve_ok[e] = RESERVE_W'(stream_left) <= egr_reserved[e] || (egr_empty[e] && short_left);
+      timely[e]     = ANY_EGRESS || ((backlog_ok[e] || alone[e]) && reserve_ok[e]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !src_rst_n) begin
+      alone <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EGRESS; e++) begin
+        alone[e] <= head_elig[e] && (head_elig & ~(NUM_EGRESS'(1) << e)) == '0;
+      end
     end
   end
 

@@ -222,6 +222,7 @@ module tb;
       .src_rst_n(src_rst_n),
       .beat_room(beat_room),
       .tlp_room (tlp_room),
+      .cand     (cand),
       .gnt      (gnt),
       .acc      (acc),
       .strm     (strm),
