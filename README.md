@@ -83,15 +83,16 @@ from `make test BUILD=small` (seed 1).
 | figure | target | large | small | measured by |
 | --- | --- | --- | --- | --- |
 | latency, first header beat in to first beat out | at most 14 cycles | 12 cycles | 12 cycles | `make test` (test `latency`) |
-| throughput, lowest egress, destinations drawn per TLP | at least 90 % | 90.1 % | 87.5 % (missed) | `make test` (test `throughput`) |
-| throughput, lowest egress, destinations in a permutation | for information | 99.0 % | 99.0 % | `make test` (test `throughput`) |
+| throughput, lowest egress, destinations drawn per TLP | at least 90 % | 90.8 % | 88.6 % (missed) | `make test` (test `throughput`) |
+| throughput, lowest egress, destinations in a permutation | for information | 99.1 % | 99.4 % | `make test` (test `throughput`) |
 | VC1 jitter in protected slots while VC0 saturates every port | at most 8 cycles over 20,000 TLPs | 1 cycle over 20,008 TLPs | 1 cycle over 10,004 TLPs | `make test` (test `schedule`) |
 | idle ports reach L1 after the idle time, one port pair loaded | within 32 cycles | 7 cycles | 7 cycles | `make test` (test `power`) |
 | data-register enable cycles of idle slices in L1 | none | 0 | 0 | `make test` (test `power`) |
 
 The small build runs 10,000 VC1 TLPs in `schedule` to keep its run short.
-The throughput figure of the small build varies between about 86 % and 91 %
-from seed to seed and between builds of the tree.
+The throughput figure of the small build varies from seed to seed and
+between builds of the tree. On today's tree it was between 85.7 % and
+89.3 % over seeds 1 to 6.
 
 Synthesis at the slow corner (1875 ps) misses the clock in both builds.
 `make synth BUILD=small` on the RTL with the egress buffer and the scheduler
@@ -120,10 +121,10 @@ Failing tests are listed in `dv/tests/cases/known_issues.list` and do not
 fail `make test`. The list below also holds what is not built or not run.
 
 - Throughput of the small build (test `throughput`): the lowest egress
-  reaches 87.5 % at seed 1 with destinations drawn per TLP, against 90 %.
+  reaches 88.6 % at seed 1 with destinations drawn per TLP, against 90 %.
   Its link partners wait for ingress data credits, mostly VC0 completion
   data, about a tenth of the time. Two rounds of tuning of the matching did
-  not reach the target. The large build meets it by a small margin (90.1 %).
+  not reach the target. The large build meets it by a small margin (90.8 %).
 - Timing: neither build meets 533 MHz at the slow corner (figures above).
   On today's RTL the worst paths run from the ingress queue heads, the
   configuration's link rate, the ordering unit's broadcast select and the
@@ -134,11 +135,16 @@ fail `make test`. The list below also holds what is not built or not run.
   cost a cycle of latency, so it was not taken in. Hold at the fast corner
   is missed at the ports in the small layout, where the minimum input delay
   is small against the clock tree's insertion delay.
-- Review findings M1, M5, M7 and M8 of the design review are open: the
-  egress's wait for a stream is counted in beats rather than link time, a
-  flushed read handed to full UR record entries can wait on the local
-  source, a stream that is idle whenever its only egress grants can starve,
-  and a stream cannot accept ahead into an idle egress. None has a test yet.
+- Review findings M1, M5 and M8 of the design review are fixed, and M7 is
+  fixed for a stream with one destination only. A stream that is idle at
+  each turn of an egress while it also has heads for other egresses can
+  still lose that egress to others, because the bit that would bound this
+  lowered throughput (review R-M7-1).
+- A stream takes at most one one-beat TLP (a read) every two cycles, so one
+  ingress spreading reads over idle egresses reaches about 29 % of its
+  link's TLP rate in the large build and 58 % in the small one.
+- The flush of every port waits while a link partner that UR completions
+  go to holds `tx_ready` low, because the UR records leave in order.
 - VC1 queues are shared by every TC mapped to VC1, so a TLP of one TC can
   wait behind another TC while its own slot passes (review R5).
 - Only the receive units (`cps_rx`) are behind clock gates. The buffer,
