@@ -399,6 +399,7 @@ module cps_cfg
       .msg_valid       (msg_valid),
       .msg             (msg),
       .msg_ready       (msg_ready),
+      .port_up         (port_up),
       .captured_bus    (captured_bus[0]),
       .captured_dev    (captured_dev[0]),
       .upstream_sec_bus(func_bridge[0].sec_bus),

@@ -60,6 +60,7 @@ bind cps_cfg cps_cfg_checker u_checker (
     .turn_off         (turn_off_q),
     .gather_waiting   (u_msg.waiting_q),
     .gather_wait      (u_msg.wait_q),
+    .port_up          (port_up),
     .func_bridge      (func_bridge),
     .route_bridge     (bridge_q)
 );

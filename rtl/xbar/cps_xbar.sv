@@ -21,6 +21,7 @@ module cps_xbar
     input logic [BEAT_ROOM_W-1:0] beat_room[NUM_PORTS],
     input logic [ TLP_ROOM_W-1:0] tlp_room [NUM_PORTS],
 
+    cps_cand_if.sched    cand     [ NUM_EGRESS],
     cps_grant_if.fabric  gnt      [ NUM_EGRESS],
     cps_accept_if.fabric acc      [ NUM_EGRESS],
     cps_stream_if.fabric strm     [NUM_STREAMS],
@@ -51,15 +52,18 @@ module cps_xbar
   logic [NUM_EGRESS-1:0] gnt_bcast;
   logic [DCRD_W-1:0] gnt_dcrd[NUM_EGRESS];
   logic [NUM_EGRESS-1:0][BEATS_W-1:0] gnt_beats;
+  logic [NUM_EGRESS-1:0] gnt_stored;
   logic [NUM_EGRESS-1:0] gnt_acc;
   logic [NUM_EGRESS-1:0] may_grant;
   logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] backlog;
   logic [NUM_EGRESS-1:0] hungry;
+  logic [NUM_EGRESS-1:0] empty;  // nothing matched and the whole buffer free
   logic [NUM_EGRESS-1:0][RESERVE_W-1:0] reserved;  // beats matched or in the egress buffer
   logic [STREAM_W-1:0] gnt_stream[NUM_EGRESS];
 
   // MATCHING
   logic [NUM_EGRESS-1:0] gnt_req[NUM_STREAMS];  // egresses whose grant names the stream
+  logic [NUM_EGRESS-1:0] head_elig[NUM_STREAMS];  // egresses the stream has an eligible head for
   logic [NUM_EGRESS-1:0] acc_win[NUM_STREAMS];
 
   // INPUT REGISTERS
@@ -115,6 +119,7 @@ module cps_xbar
     assign gnt_bcast[egress] = gnt[egress].gnt_bcast;
     assign gnt_dcrd[egress] = gnt[egress].gnt_dcrd;
     assign gnt_beats[egress] = gnt[egress].gnt_beats;
+    assign gnt_stored[egress] = gnt[egress].gnt_stored;
     assign gnt_stream[egress] = STREAM_W'({gnt[egress].gnt_src, gnt[egress].gnt_vc});
     assign gnt[egress].gnt_acc = gnt_acc[egress];
     assign gnt[egress].may_grant = may_grant[egress];
@@ -127,6 +132,15 @@ module cps_xbar
   for (genvar stream = 0; stream < NUM_STREAMS; stream++) begin : g_stream
     for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_req
       assign gnt_req[stream][egress] = gnt_valid[egress] && gnt_stream[egress] == STREAM_W'(stream);
+    end
+
+    always_comb begin
+      head_elig[stream] = '0;
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        for (int cls = 0; cls < NUM_CLS; cls++) begin
+          head_elig[stream][egress] |= cand[stream/NUM_VC].elig[egress][stream%NUM_VC][cls];
+        end
+      end
     end
 
     always_comb begin
@@ -152,10 +166,13 @@ module cps_xbar
         .src_rst_n   (src_rst_n[stream/NUM_VC]),
         .gnt_req     (gnt_req[stream]),
         .gnt_beats   (gnt_beats),
+        .gnt_stored  (gnt_stored),
+        .head_elig   (head_elig[stream]),
         .acc_win     (acc_win[stream]),
         .egr_backlog (backlog),
         .egr_hungry  (hungry),
         .egr_reserved(reserved),
+        .egr_empty   (empty),
         .strm        (strm[stream]),
         .in_valid    (in_valid[stream]),
         .in_egress   (in_egress[stream]),
@@ -271,6 +288,7 @@ module cps_xbar
     end
 
     assign hungry[egress] = room_beats >= BEAT_ROOM_W'(HUNGRY_ROOM);
+    assign empty[egress]  = backlog[egress] == '0 && room_beats == BEAT_ROOM_W'(EGRESS_BUFFER_BEATS);
 
     cps_xbar_egress #(
         .EGRESS   (egress),

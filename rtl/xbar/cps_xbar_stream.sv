@@ -15,12 +15,15 @@ module cps_xbar_stream
     // GRANTS THAT NAME THIS STREAM
     input  logic [NUM_EGRESS-1:0]              gnt_req,
     input  logic [NUM_EGRESS-1:0][BEATS_W-1:0] gnt_beats,
+    input  logic [NUM_EGRESS-1:0]              gnt_stored,
+    input  logic [NUM_EGRESS-1:0]              head_elig,   // egresses with an eligible head here
     output logic [NUM_EGRESS-1:0]              acc_win,
 
     // BEATS EACH EGRESS HAS MATCHED AND NOT YET TAKEN
     input logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] egr_backlog,
-    input logic [NUM_EGRESS-1:0]                egr_hungry,   // its buffer is low
-    input logic [NUM_EGRESS-1:0][RESERVE_W-1:0] egr_reserved, // beats matched or in its buffer
+    input logic [NUM_EGRESS-1:0]                egr_hungry,    // its buffer is low
+    input logic [NUM_EGRESS-1:0][RESERVE_W-1:0] egr_reserved,  // beats matched or in its buffer
+    input logic [NUM_EGRESS-1:0]                egr_empty,     // nothing matched and its buffer free
 
     // BUFFER READ STREAM
     cps_stream_if.fabric strm,
@@ -56,6 +59,8 @@ module cps_xbar_stream
   logic [   BEATS_W-1:0] second_beats;
   logic [   BEATS_W-1:0] front_left;  // beats of the front TLP not yet taken from the buffer
   logic                  front_started;
+  logic                  front_late;  // the front TLP was not stored at its grant
+  logic                  second_late;
 
   // INPUT REGISTER STATE
   logic                  in_full;
@@ -67,7 +72,11 @@ module cps_xbar_stream
   // ACCEPT ARBITER
   logic                  may_accept;
   logic [ BACKLOG_W-1:0] stream_left;
+  logic                  short_left;  // the started front has at most STREAM_WAIT beats left
   logic [NUM_EGRESS-1:0] timely;  // the egress takes the TLP within a few beats of the stream's turn
+  logic [NUM_EGRESS-1:0] backlog_ok;
+  logic [NUM_EGRESS-1:0] reserve_ok;
+  logic [NUM_EGRESS-1:0] alone;  // no eligible head for any other egress
   logic [NUM_EGRESS-1:0] request;
   logic [NUM_EGRESS-1:0] request_high;
   logic [NUM_EGRESS-1:0] request_hungry;
@@ -76,6 +85,7 @@ module cps_xbar_stream
   logic                  accept;
   logic [    PORT_W-1:0] accept_egress;
   logic [   BEATS_W-1:0] accept_beats;
+  logic                  accept_stored;
 
   function automatic logic [NUM_EGRESS-1:0] lowest_one(input logic [NUM_EGRESS-1:0] vector);
     logic [NUM_EGRESS-1:0] result;
@@ -100,20 +110,38 @@ module cps_xbar_stream
     return result;
   endfunction
 
-  assign may_accept = src_rst_n && (queue_count == '0 ||
-                      (queue_count == COUNT_W'(1) && front_started && front_left <= BEATS_W'(ACC_TAIL)));
+  // A front that was cut through at its grant may move slower than the link, so nothing is
+  // accepted behind it. The egress would otherwise idle while it waits for the front's tail.
+  assign may_accept = src_rst_n && (queue_count == '0 || (queue_count == COUNT_W'(1) && front_started
+                      && !front_late && front_left <= BEATS_W'(ACC_TAIL)));
 
   // A stream takes a grant from an egress that will be free within a few beats of the stream's
   // turn, so the stream seldom waits. The egress may wait for the stream as long as what it has
   // matched and buffered keeps its link busy meanwhile. Where the ingress has credits for about
   // one VC1 TLP of a class, its VC1 stream takes any grant, because the partner sends the next
-  // VC1 TLP only once this one has been read.
+  // VC1 TLP only once this one has been read. An idle egress has no link to keep busy, so a
+  // stream may accept ahead into it while its started TLP has at most STREAM_WAIT beats left.
   assign stream_left = (queue_count == '0) ? '0 : BACKLOG_W'(front_left);
+  assign short_left = front_started && front_left <= BEATS_W'(STREAM_WAIT);
 
+  // A stream with no eligible head for any other egress gives up nothing by waiting, so it takes
+  // the grant of its one egress however long that egress is from free. It still needs the beats
+  // that keep the egress's link busy meanwhile.
   always_comb begin
     for (int e = 0; e < NUM_EGRESS; e++) begin
-      timely[e] = ANY_EGRESS || (egr_backlog[e] <= stream_left + BACKLOG_W'(STREAM_WAIT)
-          && RESERVE_W'(stream_left) <= egr_reserved[e]);
+      backlog_ok[e] = egr_backlog[e] <= stream_left + BACKLOG_W'(STREAM_WAIT);
+      reserve_ok[e] = RESERVE_W'(stream_left) <= egr_reserved[e] || (egr_empty[e] && short_left);
+      timely[e]     = ANY_EGRESS || ((backlog_ok[e] || alone[e]) && reserve_ok[e]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !src_rst_n) begin
+      alone <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EGRESS; e++) begin
+        alone[e] <= head_elig[e] && (head_elig & ~(NUM_EGRESS'(1) << e)) == '0;
+      end
     end
   end
 
@@ -128,10 +156,12 @@ module cps_xbar_stream
   always_comb begin
     accept_egress = '0;
     accept_beats  = '0;
+    accept_stored = 1'b0;
     for (int e = 0; e < NUM_EGRESS; e++) begin
       if (acc_win[e]) begin
         accept_egress = PORT_W'(e);
         accept_beats  = gnt_beats[e];
+        accept_stored = gnt_stored[e];
       end
     end
   end
@@ -156,17 +186,25 @@ module cps_xbar_stream
       queue_count   <= '0;
       front_left    <= '0;
       front_started <= 1'b0;
+      front_late    <= 1'b0;
+      second_late   <= 1'b0;
     end else begin
+      if (accept && queue_count != '0) begin
+        second_late <= !accept_stored;
+      end
       if (front_done) begin
         front_started <= 1'b0;
         if (queue_count == COUNT_W'(2)) begin
           front_left <= second_beats;
+          front_late <= second_late;
         end else begin
           front_left <= accept_beats;
+          front_late <= !accept_stored;
         end
       end else begin
         if (accept && queue_count == '0) begin
           front_left <= accept_beats;
+          front_late <= !accept_stored;
         end else if (take && front_left != '0) begin
           front_left <= front_left - BEATS_W'(1);
         end
