@@ -103,6 +103,7 @@ def main():
     parser.add_argument("ids", nargs="*", help="rows to run; all by default")
     args = parser.parse_args()
 
+    args.out = args.out.resolve()
     rows = read_table(args.table)
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
