@@ -627,6 +627,255 @@ module tb;
     $display("ERROR: cycle %0d: %s", cycle, message);
   endtask
 
+  // ACCEPT RULE AND ROUND ROBIN
+  // A VC0 stream takes a grant only from an egress whose matched beats cover the beats the
+  // stream still has to read. The testbench sees both counts a register or two late, which
+  // makes its stream count lower and its egress count higher, so the check errs towards passing.
+  bit          directed;  // the directed cases below drive the grants
+  int unsigned directed_gnt[NUM_EGRESS];  // TLP to grant from the egress, or 0
+  bit          directed_hold[NUM_EGRESS];  // grant it every other cycle until it is accepted
+  logic [NUM_EGRESS-1:0] directed_given;  // egresses that gave their one-shot grant
+  longint      rule_checks;
+  int          rr_rounds;
+  int          wait_trials;
+
+  function automatic int stream_beats_left(int stream);
+    int left;
+    left = 0;
+    for (int index = 0; index < stream_q[stream].size(); index++) begin
+      if (tlps[stream_q[stream][index]].accept_cycle != cycle) begin
+        left += tlps[stream_q[stream][index]].beats - (index == 0 ? stream_idx[stream] : 0);
+      end
+    end
+    return left;
+  endfunction
+
+  function automatic int egress_beats_matched(int egress);
+    int matched;
+    matched = egress_busy[egress] ? tlps[egress_cur[egress]].beats - egress_idx[egress] : 0;
+    for (int index = 0; index < egress_q[egress].size(); index++) begin
+      if (tlps[egress_q[egress][index]].accept_cycle != cycle) begin
+        matched += tlps[egress_q[egress][index]].beats;
+      end
+    end
+    return matched;
+  endfunction
+
+  // Runs after the accepts of the cycle are booked
+  task automatic accept_rule_step();
+    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
+      if (acc_valid[ingress][0]) begin
+        int stream;
+        int egress;
+        int left;
+        int matched;
+        stream  = ingress * NUM_VC;
+        egress  = int'(acc_egress[ingress][0]);
+        left    = stream_beats_left(stream);
+        matched = egress_beats_matched(egress);
+        rule_checks++;
+        if (left > matched) begin
+          fail($sformatf("stream %0d took egress %0d with %0d beats still to read and %0d beats matched there",
+                         stream, egress, left, matched));
+        end
+      end
+    end
+
+    if (directed) begin
+      logic [NUM_EGRESS-1:0] given;
+      given = '0;
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        int unsigned id;
+        bit          give;
+        id   = directed_gnt[egress];
+        give = id != 0 && !tlps[id].accepted && may_grant[egress] && !(directed_hold[egress] && gnt_valid[egress]);
+        if (give) begin
+          gnt_id[egress] = id;
+          gnt_src[egress] <= PORT_W'(tlps[id].src);
+          gnt_vc[egress] <= 1'(tlps[id].vc);
+          gnt_cls[egress] <= tlps[id].desc.cls;
+          gnt_dcrd[egress] <= tlps[id].desc.data_credits;
+          gnt_beats[egress] <= tlps[id].desc.beats;
+          if (!directed_hold[egress]) begin
+            directed_gnt[egress] = 0;
+            given[egress] = 1'b1;
+          end
+        end
+        gnt_valid[egress] <= give;
+      end
+      if (given != '0) begin
+        directed_given = given;
+      end
+    end
+  endtask
+
+  // A TLP of the given size without faults, queued for a directed grant
+  function automatic int unsigned directed_tlp(int stream, int egress, int dwords);
+    tlp_t tlp;
+    tlp                   = new_tlp(stream, egress, int'(CLS_P));
+    tlp.desc.hdr4         = 1'b1;
+    tlp.desc.td           = 1'b0;
+    tlp.desc.len_dw       = LEN_W'(dwords - 4);
+    tlp.desc.data_credits = data_credits_of(tlp.desc.len_dw);
+    tlp.desc.beats        = beats_of(tlp.desc.hdr4, tlp.desc.len_dw, tlp.desc.td);
+    tlp.beats             = int'(tlp.desc.beats);
+    tlp.abort_at          = -1;
+    tlp.fault             = FAULT_NONE;
+    tlp.pay0_lane         = -1;
+    tlp.late_beat         = -1;
+    tlp.idle_lane         = -1;
+    tlp.events            = 0;
+    tlps[tlp.id]          = tlp;
+    voq[stream][egress][int'(CLS_P)].push_back(tlp.id);
+    return tlp.id;
+  endfunction
+
+  function automatic bit fabric_idle();
+    bit idle;
+    idle = 1'b1;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      idle &= stream_q[stream].size() == 0;
+    end
+    for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+      idle &= egress_q[egress].size() == 0 && !egress_busy[egress] && may_grant[egress];
+    end
+    return idle;
+  endfunction
+
+  task automatic wait_idle();
+    int waited;
+    waited = 0;
+    do begin
+      @(posedge clk);
+      waited++;
+    end while (!fabric_idle() && waited < 2000);
+    if (waited >= 2000) begin
+      fail("the crossbar did not go idle before a directed case");
+    end
+    @(posedge clk);
+  endtask
+
+  // Every egress grants stream 0 at once while all are idle, so every grant is one the stream
+  // may take, and the stream must take the next egress after its last one in round-robin order
+  task automatic round_robin_case();
+    int          last;
+    int unsigned ids[NUM_EGRESS];
+    last = -1;  // no accept since the reset
+    for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+      ids[egress] = 0;
+    end
+    for (int round = 0; round < 2 * NUM_EGRESS + 1; round++) begin
+      int want;
+      int taken;
+      int winner;
+      wait_idle();
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        if (ids[egress] == 0 || tlps[ids[egress]].accepted) begin
+          ids[egress] = directed_tlp(0, egress, 2 * BEAT_DW);
+        end
+        directed_hold[egress] = 1'b0;
+      end
+      directed_given = '0;
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        directed_gnt[egress] = ids[egress];
+      end
+      repeat (4) @(posedge clk);
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        directed_gnt[egress] = 0;
+      end
+      want = -1;
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        if (directed_given[egress] && egress > last && want < 0) begin
+          want = egress;
+        end
+      end
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        if (directed_given[egress] && want < 0) begin
+          want = egress;
+        end
+      end
+      taken  = 0;
+      winner = -1;
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        if (tlps[ids[egress]].accepted) begin
+          taken++;
+          winner = egress;
+        end
+      end
+      rr_rounds++;
+      if (directed_given != '1) begin
+        fail($sformatf("round %0d: only egresses %b granted together", round, directed_given));
+      end
+      if (taken != 1 || winner != want) begin
+        fail($sformatf("round %0d after egress %0d: stream 0 took %0d grants (last from egress %0d), want one from egress %0d",
+                       round, last, taken, winner, want));
+      end
+      last = want;
+    end
+    // Declined TLPs leave the queues
+    for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+      if (!tlps[ids[egress]].accepted) begin
+        voq[0][egress][int'(CLS_P)].delete();
+      end
+    end
+  endtask
+
+  // A stream reading a TLP of eight beats is offered a second TLP by an idle egress, which has
+  // nothing matched, so the stream may take it only once the first TLP is read whole
+  task automatic accept_wait_case();
+    for (int trial = 0; trial < NUM_EGRESS; trial++) begin
+      int          stream;
+      int          first;
+      int          second;
+      int unsigned long_id;
+      int unsigned next_id_here;
+      int          waited;
+      stream = ((trial + 1) % NUM_EGRESS) * NUM_VC;
+      first  = trial;
+      second = (trial + 2) % NUM_EGRESS;
+      wait_idle();
+      long_id      = directed_tlp(stream, first, 8 * BEAT_DW);
+      next_id_here = directed_tlp(stream, second, 2 * BEAT_DW);
+      directed_hold[first]  = 1'b0;
+      directed_hold[second] = 1'b1;
+      directed_gnt[first]   = long_id;
+      waited = 0;
+      while (!tlps[long_id].accepted && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      directed_gnt[first]  = 0;
+      directed_gnt[second] = next_id_here;
+      while (!tlps[next_id_here].accepted && waited < 2000) begin
+        @(posedge clk);
+        waited++;
+      end
+      directed_gnt[second]  = 0;
+      directed_hold[second] = 1'b0;
+      wait_trials++;
+      if (!tlps[long_id].accepted || !tlps[next_id_here].accepted) begin
+        fail($sformatf("trial %0d: stream %0d never took both directed grants", trial, stream));
+        voq[stream][first][int'(CLS_P)].delete();
+        voq[stream][second][int'(CLS_P)].delete();
+      end
+    end
+  endtask
+
+  // The directed cases start from a reset, so the round-robin pointer is known
+  task automatic directed_cases();
+    rst_n <= 1'b0;
+    repeat (2) @(posedge clk);
+    rst_n <= 1'b1;
+    directed = 1'b1;
+    round_robin_case();
+    accept_wait_case();
+    wait_idle();
+    directed = 1'b0;
+    if (rule_checks == 0) begin
+      fail("no accept was checked against the accept rule");
+    end
+  endtask
+
   // CLOCK
   initial begin
     clk = 1'b0;
@@ -1087,7 +1336,7 @@ module tb;
         bit found;
         found = 1'b0;
         first = pick(0, NUM_STREAMS * NUM_CLS - 1);
-        if (!tput && may_grant[egress] && chance(grant_permille)) begin
+        if (!tput && !directed && may_grant[egress] && chance(grant_permille)) begin
           for (int step = 0; step < NUM_STREAMS * NUM_CLS; step++) begin
             int stream;
             int cls;
@@ -1136,6 +1385,10 @@ module tb;
       // Back-pressure
       for (int egress = 0; egress < NUM_EGRESS; egress++) begin
         egr_ready[egress] <= chance(ready_permille);
+      end
+
+      if (!tput) begin
+        accept_rule_step();
       end
     end
   endtask
@@ -1252,6 +1505,10 @@ module tb;
     rng_state      = 32'h1234_5677 ^ (seed * 32'h9e37_79b9);
     if (rng_state == 0) rng_state = 1;
     errors        = 0;
+    directed      = 1'b0;
+    rule_checks   = 0;
+    rr_rounds     = 0;
+    wait_trials   = 0;
     cycle         = 0;
     next_id       = 1;
     generate_on   = 1'b0;
@@ -1274,6 +1531,8 @@ module tb;
       egress_cur[egress]  = 0;
       reset_left[egress]  = 0;
       gnt_id[egress]      = 0;
+      directed_gnt[egress] = 0;
+      directed_hold[egress] = 1'b0;
     end
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       stream_idx[stream] = 0;
@@ -1332,6 +1591,10 @@ module tb;
       end while (outstanding != 0 && waited < 20000);
     end
     repeat (40) @(posedge clk);
+    if (!tput) begin
+      directed_cases();
+      repeat (40) @(posedge clk);
+    end
     final_checks();
     if (tput) begin
       throughput_report();
@@ -1353,6 +1616,10 @@ module tb;
     $display(
         "xbar: seed %0d, %0d cycles: %0d accepted, %0d delivered (%0d poisoned), %0d aborted (%0d by source reset), %0d declined, %0d reports, %0d sent on TX (%0d on VC1)",
         seed, cycle, accepted, delivered, poisoned, aborted, reset_ends, declined, reports, tx_tlps, vc1_tlps);
+    if (!tput) begin
+      $display("xbar: %0d accepts checked against the accept rule, %0d round-robin rounds, %0d accept-wait trials",
+               rule_checks, rr_rounds, wait_trials);
+    end
     if (errors != 0) begin
       $fatal(1, "xbar: FAILED with %0d errors", errors);
     end
