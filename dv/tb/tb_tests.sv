@@ -1890,6 +1890,7 @@ module tb_tests
 `include "tb_tests_sched.svh"
 `include "tb_tests_power.svh"
 `include "tb_tests_flush.svh"
+`include "tb_tests_mut.svh"
 
   // Link partner credits are taken at link up, so they are set before the bring-up
   function automatic void setup_test();
@@ -1966,6 +1967,7 @@ module tb_tests
       "order_bcast_skip": test_order_bcast_skip();
       "order_bcast_lag": test_order_bcast_lag();
       "order_ido_summary": test_order_ido_summary();
+      "cfg_strobes": test_cfg_strobes();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
