@@ -23,7 +23,7 @@ UNIT_TESTS = {
 }
 FILE_TESTS = {"rtl/tas/cps_tas.sv": "unit.xbar"}
 EXCLUDED = re.compile(r"_checker\.sv$|_bind\.sv$|/fake\w+\.sv$")
-COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test"]
+COLUMNS = ["id", "unit", "kind", "file", "line", "operator", "old", "new", "test", "build", "result"]
 
 DECLARATION = re.compile(
     r"^\s*(logic|input|output|inout|wire|reg|bit|int|integer|genvar|parameter|localparam|typedef|"
@@ -250,7 +250,7 @@ def main():
                 new = OPERATORS[operator](code, context) + text[len(code):]
                 test = FILE_TESTS.get(relative, UNIT_TESTS[unit])
                 new_rows.append([row_id, unit, kind, relative, str(number), operator,
-                                 text.strip(), new.strip(), test])
+                                 text.strip(), new.strip(), test, "small", "not run"])
 
     lines = [] if existing else ["\t".join(COLUMNS)]
     lines += ["\t".join(row) for row in new_rows]

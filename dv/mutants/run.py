@@ -8,8 +8,8 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 TREE = ["Makefile", "tools", "rtl", "dv"]
-BUILD = "small"
-SEED = "1"
+# Each build runs with its CI seed
+SEEDS = {"small": "1", "large": "11"}
 TIMEOUT_S = 600
 
 
@@ -43,8 +43,8 @@ def apply(target, row):
     return True
 
 
-def make(target, goal, log):
-    command = ["make", "-C", str(target), goal, f"BUILD={BUILD}", f"SEED={SEED}"]
+def make(target, goal, build, log):
+    command = ["make", "-C", str(target), goal, f"BUILD={build}", f"SEED={SEEDS[build]}"]
     with open(log, "w") as handle:
         try:
             return subprocess.run(command, stdout=handle, stderr=subprocess.STDOUT, timeout=TIMEOUT_S).returncode
@@ -52,23 +52,23 @@ def make(target, goal, log):
             return None
 
 
-def run_test(target, test):
+def run_test(target, test, build):
     # Returns the outcome of one test on one copy: pass, fail, build error or time-out
     kind, name = test.split(".", 1)
     check = "check-top" if kind == "top" else f"check-unit.{name}"
-    status = make(target, check, target / "check.log")
+    status = make(target, check, build, target / "check.log")
     if status is None:
         return "time-out", target / "check.log"
     if status != 0:
         return "build error", target / "check.log"
-    result = target / "build" / BUILD / "results" / f"{test}.result"
-    status = make(target, f"build/{BUILD}/results/{test}.result", target / "test.log")
+    result = target / "build" / build / "results" / f"{test}.result"
+    status = make(target, f"build/{build}/results/{test}.result", build, target / "test.log")
     if status is None:
         return "time-out", target / "test.log"
     if not result.is_file():
         return "no result", target / "test.log"
     folder = "top" if kind == "top" else "unit"
-    return result.read_text().strip(), target / "build" / BUILD / folder / f"{name}.log"
+    return result.read_text().strip(), target / "build" / build / folder / f"{name}.log"
 
 
 def read_table(path):
@@ -81,6 +81,19 @@ def read_table(path):
             sys.exit(f"{path}:{number}: {len(fields)} fields, expected {len(columns)}")
         rows.append(dict(zip(columns, fields)))
     return rows
+
+
+def record(path, verdicts):
+    # Writes each run row's verdict into the table's result column, leaving the other rows as they are
+    lines = path.read_text().splitlines()
+    columns = lines[0].split("\t")
+    where = columns.index("result")
+    for number, line in enumerate(lines[1:], 1):
+        fields = line.split("\t")
+        if fields[0] in verdicts:
+            fields[where] = verdicts[fields[0]]
+            lines[number] = "\t".join(fields)
+    path.write_text("\n".join(lines) + "\n")
 
 
 def read_ci(path):
@@ -100,6 +113,7 @@ def main():
     parser.add_argument("--ci", type=Path, required=True)
     parser.add_argument("--jobs", type=int, default=2)
     parser.add_argument("--out", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--record", action="store_true", help="write the verdicts into the table")
     parser.add_argument("ids", nargs="*", help="rows to run; all by default")
     args = parser.parse_args()
 
@@ -111,17 +125,18 @@ def main():
 
     # BASELINE
     baseline = {}
-    tests = sorted({row["test"] for row in rows})
+    tests = sorted({(row["test"], row["build"]) for row in rows})
 
-    def base(test):
-        target = args.out / f"base_{test}"
+    def base(pair):
+        test, build = pair
+        target = args.out / f"base_{build}_{test}"
         copy_tree(target)
-        return test, run_test(target, test)
+        return pair, run_test(target, test, build)
 
     with ThreadPoolExecutor(args.jobs) as pool:
-        for test, (outcome, log) in pool.map(base, tests):
-            baseline[test] = outcome
-            print(f"baseline {test}: {outcome} ({log.relative_to(ROOT)})", flush=True)
+        for (test, build), (outcome, log) in pool.map(base, tests):
+            baseline[(test, build)] = outcome
+            print(f"baseline {test} ({build}): {outcome} ({log.relative_to(ROOT)})", flush=True)
 
     # MUTANTS
     def mutant(row):
@@ -129,28 +144,33 @@ def main():
         copy_tree(target)
         if not apply(target, row):
             return row, "line gone", None
-        if baseline[row["test"]] != "pass":
+        if baseline[(row["test"], row["build"])] != "pass":
             return row, "test fails unmutated", None
-        outcome, log = run_test(target, row["test"])
+        outcome, log = run_test(target, row["test"], row["build"])
         verdict = {"fail": "killed", "pass": "survived"}.get(outcome, outcome)
         return row, verdict, log
 
     failures = 0
-    report = ["id\tunit\tkind\ttest\tci\tresult\tlog"]
+    verdicts = {}
+    report = ["id\tunit\tkind\ttest\tbuild\tci\tresult\tlog"]
     with ThreadPoolExecutor(args.jobs) as pool:
         for row, verdict, log in pool.map(mutant, rows):
             in_ci = row["unit"] in ci_units or row["id"] in ci_rows
             shown = log.relative_to(ROOT) if log else "-"
-            report.append("\t".join([row["id"], row["unit"], row["kind"], row["test"],
+            verdicts[row["id"]] = verdict
+            report.append("\t".join([row["id"], row["unit"], row["kind"], row["test"], row["build"],
                                      "yes" if in_ci else "no", verdict, str(shown)]))
-            print(f"{row['id']:7} {row['unit']:5} {row['test']:12} {'ci' if in_ci else '  '} {verdict}", flush=True)
+            print(f"{row['id']:7} {row['unit']:5} {row['test']:17} {row['build']:5} {'ci' if in_ci else '  '} {verdict}",
+                  flush=True)
             if in_ci and verdict != "killed":
                 failures += 1
 
     (args.out / "report.tsv").write_text("\n".join(report) + "\n")
-    verdicts = [line.split("\t")[5] for line in report[1:]]
-    print(f"{verdicts.count('killed')} killed, {verdicts.count('survived')} survived, "
-          f"{len(verdicts) - verdicts.count('killed') - verdicts.count('survived')} not run to a verdict")
+    if args.record:
+        record(args.table, verdicts)
+    counts = list(verdicts.values())
+    print(f"{counts.count('killed')} killed, {counts.count('survived')} survived, "
+          f"{len(counts) - counts.count('killed') - counts.count('survived')} not run to a verdict")
     if failures:
         print(f"FAILED: {failures} row(s) in CI not killed")
         sys.exit(1)
