@@ -17,6 +17,7 @@ def sby_text(proof, sources, gate):
     files = [str(ROOT / source) for source in sources] + [gate, str(PROOFS / f"{proof['miter']}.sv")]
     # Induction needs a depth; the property-directed engine finds its own invariant
     depth = [f"depth {proof['depth']}"] if proof["depth"] != "-" else []
+    define = "-DCPS_BUILD_SMALL " if proof["build"] == "small" else ""
     return "\n".join([
         "[options]",
         "mode prove",
@@ -26,7 +27,7 @@ def sby_text(proof, sources, gate):
         proof["engine"],
         "",
         "[script]",
-        f"read_slang -DCPS_BUILD_SMALL {' '.join(names)} --top {proof['miter']}",
+        f"read_slang {define}{' '.join(names)} --top {proof['miter']}",
         f"prep -top {proof['miter']}",
         "",
         "[files]",
@@ -35,15 +36,55 @@ def sby_text(proof, sources, gate):
     ])
 
 
+def eqy_text(proof, sources, gate):
+    # Both sides elaborate the same top, the gate side with the mutant copy of the row's file
+    strategy = proof["engine"].split()[1]
+    define = "-DCPS_BUILD_SMALL " if proof["build"] == "small" else ""
+    sides = []
+    for side, changed in (("gold", str(ROOT / proof["file"])), ("gate", gate)):
+        files = [str(ROOT / source) for source in sources] + [changed, str(PROOFS / f"{proof['miter']}.sv")]
+        sides += [f"[{side}]", f"read_slang {define}{' '.join(files)} --top {proof['miter']}",
+                  f"prep -top {proof['miter']}", ""]
+    return "\n".join([
+        *sides,
+        # One partition per output group keeps the run to a few solver calls
+        "[collect *]",
+        "group *",
+        "",
+        f"[strategy {strategy}]",
+        f"use {strategy}",
+        f"depth {proof['depth']}",
+        "",
+    ])
+
+
+def prove_eqy(row, proof, target):
+    copy = target / "copy"
+    if not apply(copy, row):
+        return "line gone"
+    (target / "proof.eqy").write_text(eqy_text(proof, proof["sources"].split(), str(copy / row["file"])))
+    with open(target / "proof.log", "w") as handle:
+        try:
+            status = subprocess.run(["eqy", "-f", "proof.eqy"], cwd=target, stdout=handle, stderr=subprocess.STDOUT,
+                                    timeout=TIMEOUT_S).returncode
+        except subprocess.TimeoutExpired:
+            return "time-out"
+    if status != 0 or "Successfully proved designs equivalent" not in (target / "proof.log").read_text():
+        return "fail"
+    return "pass"
+
+
 def prove(row, proof, out):
     # The mutant is applied to a copy of its file, renamed so that both copies elaborate side by side
-    target = out / row["id"]
+    target = out / f"{row['id']}_{proof['build']}"
     if target.exists():
         shutil.rmtree(target)
     (target / "copy").mkdir(parents=True)
     copy = target / "copy"
     (copy / row["file"]).parent.mkdir(parents=True)
     shutil.copy2(ROOT / row["file"], copy / row["file"])
+    if proof["engine"].startswith("eqy"):
+        return prove_eqy(row, proof, target)
     if not apply(copy, row):
         return "line gone"
     text = (copy / row["file"]).read_text()
@@ -79,8 +120,9 @@ def main():
 
     failures = 0
     for proof in proofs:
+        proof["file"] = rows[proof["id"]]["file"]
         verdict = prove(rows[proof["id"]], proof, args.out.resolve())
-        print(f"{proof['id']:7} {proof['miter']:18} {verdict}", flush=True)
+        print(f"{proof['id']:7} {proof['build']:5} {proof['miter']:18} {verdict}", flush=True)
         if verdict != "pass":
             failures += 1
     if failures:
