@@ -11,6 +11,7 @@ TREE = ["Makefile", "tools", "rtl", "dv"]
 # Each build runs with its CI seed
 SEEDS = {"small": "1", "large": "11"}
 TIMEOUT_S = 600
+MAX_WAIVERS = 2
 
 
 def copy_tree(target):
@@ -119,6 +120,9 @@ def main():
 
     args.out = args.out.resolve()
     rows = read_table(args.table)
+    waivers = args.table.parent / "waivers.tsv"
+    if waivers.is_file() and len(read_table(waivers)) > MAX_WAIVERS:
+        sys.exit(f"{waivers}: more than {MAX_WAIVERS} rows are waived")
     if args.ids:
         rows = [row for row in rows if row["id"] in args.ids]
     ci_units, ci_rows = read_ci(args.ci)
