@@ -82,6 +82,10 @@ pm_resets        a downstream link down, a core reset and a hot reset while
                  every port is in L1, with an RX beat or an APB read of
                  L1_ENABLE in the first cycle after each; L1 stays disabled
                  after the core and the hot reset
+cfg_strobes      APB writes to the TC/VC map one byte lane at a time, then
+                 random traffic on the map, and writes to every function's
+                 AER mask and severity with full, partial and empty byte
+                 enables, each register read back after every write
 ================ ==========================================================
 
 Schedule tests
@@ -278,7 +282,12 @@ buf     random TLPs through both VCs, cut-through and store-and-forward,
 ord     ordering against a reference of the ordering table, with broadcasts
         and killed heads
 xbar    grant and accept, back-pressure, parity actions, source reset, and
-        the matching's throughput with the real arbiter and egress unit
+        the matching's throughput with the real arbiter and egress unit.
+        Every VC0 accept is checked against the rule that the stream's
+        unread beats are at most the egress's matched beats. After the
+        random run and a reset, every idle egress grants one stream at once
+        (round robin), and a stream is offered a second TLP while it reads
+        an eight-beat one
 tas     slot-table commit timing, look-ahead and guard band against a
         reference schedule, one egress with its arbiter against a modelled
         crossbar and link, and weighted round-robin grant shares
@@ -328,6 +337,54 @@ These runs leave out the following:
   so an access that reads it is caught only by the scoreboards.
 - Verilator accepts the sequence operators ``or``, ``within`` and ``[->n]``
   without checking them. No checker uses them today.
+
+Mutation testing
+----------------
+
+We check the tests by planting one-line faults in the RTL. ``dv/mutants/draw.py``
+draws the lines with ``shuf`` from a seed made of the draw's number, taking
+the units in turn, with half of each draw in control logic. The table
+``dv/mutants/mutants.tsv`` holds every row's file and line, the old and the
+new text, the test that must catch it, its build and the result of its last
+run. A draw is committed before any of its rows is run. A row leaves the
+table only if it does not build or its line is gone, and a later draw only
+adds rows, under ids of its own (``D2_01`` onwards for the second).
+
+``make mutants`` applies each row to its own copy of the tree and runs its
+test there with the build's CI seed (1 small, 11 large). A row is killed when
+that test fails on the copy and passes on the unchanged tree.
+``dv/mutants/ci.list`` names the units and rows that CI runs. A unit's rows
+join it once the unit's own tests pass, and CI fails when one of them
+survives.
+
+A row that survives gets a new test, or a proof that it is equivalent to the
+design (``dv/mutants/prove.py``, with a miter under sby or with eqy), or a
+waiver with its reason in ``dv/mutants/waivers.tsv``. At most two rows may be
+waived, and ``make mutants`` refuses a third.
+
+The table has 30 rows, 15 of them in control logic. ``make mutants`` on
+today's tree kills 25 of them, and every killed row is in CI. The five that
+survive are dealt with as follows:
+
+====== ==================== ==================================================
+row    outcome              reason
+====== ==================== ==================================================
+D1_09  proved equivalent    miter of ``cps_rx`` and its copy, small build
+D1_27  proved equivalent    miter of ``cps_buf_stream`` and its copy, small
+                            build
+D2_03  proved equivalent    eqy on every single-port RAM of each build, as
+                            the line serves only RAMs deeper than one macro
+                            row, which neither build has
+D1_08  waived               the line only changes an elaboration check that
+                            both builds pass either way
+D1_30  waived               a reset value of the routing copy that no request
+                            can read
+====== ==================== ==================================================
+
+Rows D1_05 and D1_28 (crossbar stream) are killed by the accept checks of the
+crossbar unit test, and D1_07 and D1_21 (configuration) by ``cfg_strobes``.
+D1_25 sits on the 32-word register file, which only the large build uses, so
+it runs ``unit.buf`` in the large build.
 
 Models
 ------

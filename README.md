@@ -150,12 +150,12 @@ fail `make test`. The list below also holds what is not built or not run.
   error or corrupts a buffer RAM yet.
 - The switch's own error messages, INTx collapse, PME_TO_Ack gathering and
   the action on PME_Turn_Off are not built. These messages are consumed.
-- Mutants: 26 rows remain after four rows' lines were removed by the egress
-  rewrite, and the next draw adds rows. Of them 17 are killed. Two are
-  proved equivalent (`dv/mutants/prove.py`). Two crossbar rows survive the
-  crossbar unit test, three configuration rows survive `routing`, one row
-  survives as it changes an elaboration check, and one sits on a register
-  file that only the large build uses. Only killed rows are in CI.
+- Mutants: the table has 30 rows after the second draw, and `make mutants`
+  kills 25 of them, all of which are in CI. Three survivors are proved
+  equivalent (`dv/mutants/prove.py`). Two are waived without a proof, one
+  because it changes only an elaboration check and one because it is a
+  reset value that no request can read (reasons in
+  `dv/mutants/waivers.tsv`).
 - `header_flood` checks that header-only TLPs into a full buffer are neither
   lost nor reordered, but does not yet report how many one egress accepts on
   consecutive cycles.
