@@ -2011,6 +2011,7 @@ module tb_tests
 `include "tb_tests_flush.svh"
 `include "tb_tests_error.svh"
 `include "tb_tests_match.svh"
+`include "tb_tests_mut.svh"
 
   // Link partner credits are taken at link up, so they are set before the bring-up
   function automatic void setup_test();
@@ -2104,6 +2105,7 @@ module tb_tests
       "par_contain": test_par_contain();
       "par_ram": test_par_ram();
       "aer_internal": test_aer_internal();
+      "cfg_strobes": test_cfg_strobes();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
