@@ -71,7 +71,7 @@ runs `make lint`, `make elab`, both builds' `make test`, `make vlt-test` with
 `rtl/cps_large.f` and `rtl/cps_small.f`. The team's tool commands and their
 versions are kept in `tools/` (see the Tools notes there).
 
-The large build, at about 1.2 million cells, is meant to go through the
+The large build, at about 1.4 million cells, is meant to go through the
 router unit by unit from the same `syn/config.mk` and SDC. That flow is not
 set up yet, so only the small build has been taken through `make pnr`.
 
@@ -94,25 +94,28 @@ The throughput figure of the small build varies between about 86 % and 91 %
 from seed to seed and between builds of the tree.
 
 Synthesis at the slow corner (1875 ps) misses the clock in both builds.
-`make synth BUILD=small` on the RTL with the egress buffer and the scheduler
-connected gives a worst setup slack of -1348 ps with the synthesis layout
-estimate, and `make synth-check` times the same netlist at -792 ps. The
-rest of the table below was measured by `make synth` and `make synth-check`
-on the tree before the egress buffer and the scheduler were connected, and
-is older than the RTL.
+The table gives `make synth` and `make synth-check` on today's RTL. The
+synthesis report times the netlist with ideal clocks and wires taken from
+fan-out, and its layout estimate adds wires, a clock tree and port buffers
+(see `tools/`). OpenSTA times the same netlist with ideal clocks.
 
 | figure | large | small |
 | --- | --- | --- |
-| worst setup slack, synthesis layout estimate | -399 ps | -235 ps |
-| worst setup slack, OpenSTA on the same netlist | -394 ps | -236 ps |
-| cells | 1,165,225 | 490,985 |
-| area | 248,175 um² | 91,484 um² |
-| macros | 16 fakeram7_256x256, 8 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 40 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 12 fakeregfile_64x64 |
+| worst setup slack, synthesis report | -2166 ps | -1348 ps |
+| worst setup slack, synthesis layout estimate | -1718 ps | -924 ps |
+| worst setup slack, OpenSTA on the same netlist | -1408 ps | -792 ps |
+| worst hold slack, OpenSTA on the same netlist | -12.9 ps | -12.9 ps |
+| cells | 1,413,721 | 650,558 |
+| registers | 270,976 | 137,463 |
+| area | 297,760 um² | 119,602 um² |
+| macros | 16 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 80 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
 
-`make pnr BUILD=small` on that older netlist reached GDS with every net
-routed and no router DRC or antenna violation, at -280.5 ps of setup slack
-and -193.6 ps of hold slack at the slow corner. Equivalence of the routed
-netlist and the netlist test have not been run.
+`make pnr BUILD=small` was last run on an older netlist, from before the
+egress buffer and the scheduler were connected, whose layout estimate was
+-235 ps. It reached GDS with every net routed and no router DRC or antenna
+violation, at -280.5 ps of setup slack and -193.6 ps of hold slack at the
+slow corner. Equivalence of the routed netlist and the netlist test have
+not been run.
 
 ## Known issues
 
