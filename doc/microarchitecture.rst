@@ -119,6 +119,12 @@ links, descriptors and VOQ next links in flops.
 - Dequeue happens in the cycle of the accept on ``cps_accept_if`` (the
   crossbar's answer to a grant). The popped TLP joins the stream of its VC.
   ``cps_voq_if.deq_*`` reports every pop in the same cycle.
+- Each queue keeps the entry behind its head in a register, so that a pop
+  reads the next head's descriptor straight away and only the link after
+  it on the way. An enqueue to a queue of one entry, or of two with a pop in
+  the same cycle, loads the register with the new entry. The checker
+  asserts that the register equals the head's link at every pop from a
+  queue of two or more.
 - Each VC stream holds at most two TLPs: the one being sent and the next one.
   It reads the next TLP's beat 0 ahead so that back-to-back TLPs have no
   idle cycle. A beat is offered only after it has been written (the read of

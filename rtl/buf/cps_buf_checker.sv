@@ -71,6 +71,9 @@ module cps_buf_checker
     input logic                  enq_valid,
     input logic [    LIST_W-1:0] enq_list,
     input logic [    LIST_W-1:0] acc_list,
+    input logic                  pop_deep,
+    input logic [   ENTRY_W-1:0] pop_second,
+    input logic [   ENTRY_W-1:0] pop_link,
 
     // STREAM
     input logic                 pop_valid,
@@ -310,6 +313,11 @@ module cps_buf_checker
   a_acc_list_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acc_valid |-> int'(acc_list) < NUM_LISTS)
   else $error("accept names list %0d of %0d", acc_list, NUM_LISTS);
+
+  // The entry kept behind a popped head is the one its link names
+  a_second_is_link :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop_deep |-> pop_second == pop_link)
+  else $error("cps_buf: entry %0d kept behind a popped head, link %0d", $sampled(pop_second), $sampled(pop_link));
 
   // The bypassed beat is always one of the fetched ones, so the shifted read stays in the tags.
   a_bypass_has_tag :

@@ -91,6 +91,7 @@ module cps_buf_voq
 
   // LIST STATE
   logic      [   ENTRY_W-1:0] list_head      [LIST_SLOTS];
+  logic      [   ENTRY_W-1:0] list_second    [LIST_SLOTS];
   logic      [   ENTRY_W-1:0] list_tail      [LIST_SLOTS];
   logic      [   COUNT_W-1:0] list_count     [LIST_SLOTS];
   cps_desc_t                  list_desc      [LIST_SLOTS];
@@ -107,6 +108,7 @@ module cps_buf_voq
   logic                       pop_list_valid;
   logic      [NUM_EGRESS-1:0] pending_after;
   logic                       bcast_last;
+  logic      [   ENTRY_W-1:0] second_after;
 
   assign enq_list = enq_desc.bcast ? LIST_W'(BCAST_LIST) : list_of(enq_desc.egress, enq_desc.cls);
   assign acc_list = acc_bcast ? LIST_W'(BCAST_LIST) : list_of(acc_egress, acc_cls);
@@ -114,7 +116,10 @@ module cps_buf_voq
   assign bcast_last = acc_bcast && pending_after == '0;
   assign pop_list_valid = (acc_valid && (!acc_bcast || bcast_last)) || kill_valid;
   assign pop_list = acc_valid ? acc_list : kill_list;
-  assign desc_read_entry = next_entry[list_head[pop_list]];
+  // Each list keeps the entry behind its head in a register, so a pop reads
+  // only the link after it on the way.
+  assign desc_read_entry = list_second[pop_list];
+  assign second_after = next_entry[desc_read_entry];
 
   // KILLED HEAD SELECTION
   logic [NUM_QUEUES-1:0] kill_candidate;
@@ -166,6 +171,7 @@ module cps_buf_voq
     if (!rst_n) begin
       for (int list = 0; list < LIST_SLOTS; list++) begin
         list_head[list] <= '0;
+        list_second[list] <= '0;
         list_tail[list] <= '0;
         list_count[list] <= '0;
         list_desc[list] <= '0;
@@ -187,6 +193,12 @@ module cps_buf_voq
           list_head[list] <= enq_entry;
           list_desc[list] <= enq_desc;
           list_desc_par[list] <= enq_desc_par;
+        end
+
+        if (pop_here[list] && list_count[list] > COUNT_W'(2)) begin
+          list_second[list] <= second_after;
+        end else if (enq_here[list] && list_count[list] == (pop_here[list] ? COUNT_W'(2) : COUNT_W'(1))) begin
+          list_second[list] <= enq_entry;
         end
 
         if (enq_here[list]) begin
