@@ -489,12 +489,12 @@ the link back to L0 while they pass.
 
 An entry into L1 cannot be cut short, so L1 is refused, and left, ahead of
 protected slots. The L1 window is L1_WINDOW (the L1 entry plus exit time)
-plus 16 ns, which cover the four cycles from ``ptp_time_ns`` to ``l1_req``.
+plus 18 ns, which cover the five cycles from ``ptp_time_ns`` to ``l1_req``.
 A port is refused when the next protected slot of an egress starts within
 the window of ``ptp_time_ns`` and the egress is the port itself, the slot or
 the one after it names the port as ingress, or the schedule's look-ahead ends
 within the window, so that a later slot may name any port. ``l1_req`` is then
-low from the fourth cycle after the first cycle in which ``ptp_time_ns`` plus
+low from the fifth cycle after the first cycle in which ``ptp_time_ns`` plus
 the window reaches the slot's start. It stays low in every cycle in which
 ``ptp_time_ns`` is below the slot's end, and the refusal ends at most five
 cycles after the first cycle in which ``ptp_time_ns`` reaches the end. Only

@@ -442,7 +442,7 @@ offset bits         type   reset    field
 ====== ============ ====== ======== =====================================================
 
 IDLE_TIME and L1_WINDOW take the bytes whose enables are set. REFUSED may
-read as ones for three cycles after a reset, because the refusal starts from
+read as ones for four cycles after a reset, because the refusal starts from
 refusing.
 
 The local port

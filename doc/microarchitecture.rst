@@ -532,13 +532,16 @@ from cycle ``n - 1``:
 
 PM_STATUS shows the request after that AND.
 
-``cps_pm_slot`` builds the refusal in three registered stages: the horizon
-``ptp_time_ns + L1_WINDOW + 16``, one start and one horizon comparison per
-egress, and the OR over egresses per port. The refusal in force in cycle
-``m`` thus compares the slot of cycle ``m - 2`` with the time of cycle
-``m - 3``. Each 64-bit comparison has a cycle of its own to meet the clock.
-Every stage resets to refusing, so no request can slip through before the
-pipeline holds a real comparison.
+``cps_pm_slot`` builds the refusal in four registered stages: the pin
+register of ``ptp_time_ns``, the horizon ``ptp_time_ns + L1_WINDOW + 18``,
+one start and one horizon comparison per egress, and the OR over egresses
+per port. The refusal in force in cycle ``m`` thus compares the slot of
+cycle ``m - 2`` with the time of cycle ``m - 4``. The pin register takes the
+input delay of ``ptp_time_ns`` off the 64-bit add, and its cycle is in the
+margin (2 ns against a 1.876 ns cycle). Each 64-bit comparison has a cycle
+of its own to meet the clock. Every stage resets to refusing, and the
+horizon stays at its reset value until the pin register holds a real time,
+so no request can slip through before the pipeline holds a real comparison.
 
 A slot leaves ``prot_slot`` up to 22 ns before its end, so the refusal of
 its egress and of the ports it names is held after it leaves. The look-ahead
@@ -549,7 +552,10 @@ bound, which is ``ptp_time_ns`` of five cycles before plus 22 ns. That bound
 is never below the slot's end and at most one ``ptp_time_ns`` step above it.
 The egress keeps the bound and the names, and the hold stays in force while
 the bound is above ``ptp_time_ns`` of the cycle before. The hold joins the
-OR over egresses with the near slots.
+OR over egresses with the near slots. The start comparison is registered a
+cycle ahead, against the bound of the next cycle, so that the leave does not
+wait for a 64-bit comparison after the bound register. The checker asserts
+that it equals the comparison it replaces.
 
 The five cycles are the look-ahead's latency from ``ptp_time_ns`` through
 ``cps_tas_common``, the walk retire, the look-ahead register and

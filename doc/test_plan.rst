@@ -65,7 +65,7 @@ power            ports 0 and 1 send each other the random mix while every
                  enables a data register
 l1_slot          a protected slot on egress 2 naming ingress 3, staged and
                  committed over APB; ports 2 and 3 must drop ``l1_req`` in
-                 the fourth cycle after the L1 window reaches each slot and
+                 the fifth cycle after the L1 window reaches each slot and
                  keep it low until the slot ends, port 1 is never refused,
                  and an idle time that runs out inside the window waits
                  for the slot's end (review DR9)

@@ -18,7 +18,7 @@
   localparam int PM_STATUS_IDLE = 24;
   localparam int PM_ENTRY_LIMIT = 32;  // cycles past the idle time, the power target
   localparam int PM_D3HOT_DELAY = 3;  // last traffic to l1_req in D3hot
-  localparam int PM_REFUSE_DELAY = 4;  // window reaching a slot to l1_req low
+  localparam int PM_REFUSE_DELAY = 5;  // window reaching a slot to l1_req low
 
   // The specification gives no figure for these three, so they are our allowances
   localparam int PM_REARM_LIMIT = 8;  // slot end to l1_req again
@@ -475,7 +475,7 @@
     longint now;
     longint window;
     now = cycle - 1;
-    window = L1_SLOT_WINDOW_NS + 16;
+    window = L1_SLOT_WINDOW_NS + 18;
     if (slot_reach < 0 && ptp_at_edge + window >= slot_start) begin
       slot_reach = now;
       for (int port = 0; port < NUM_PORTS; port++) begin
@@ -487,7 +487,7 @@
       if (now == slot_reach + PM_REFUSE_DELAY - 1 && slot_requesting[port] &&
           pm_last_traffic[port] < slot_reach - 2 && !pm_l1_req[port]) begin
         tb_error($sformatf(
-                 "l1_slot: port %0d dropped l1_req before the fourth cycle after the window reached the slot", port));
+                 "l1_slot: port %0d dropped l1_req before the fifth cycle after the window reached the slot", port));
       end
       if (now >= slot_reach + PM_REFUSE_DELAY && ptp_at_edge < slot_start + L1_SLOT_NS && pm_l1_req[port]) begin
         tb_error($sformatf(

@@ -14,7 +14,11 @@ module cps_pm_checker
     input logic [NUM_PORTS-1:0]      l1_enable,
     input logic [NUM_PORTS-1:0]      l1_req,
     input logic [NUM_PORTS-1:0]      l1_ack,
-    input logic [NUM_PORTS-1:0]      rx_clock_en
+    input logic [NUM_PORTS-1:0]      rx_clock_en,
+
+    input logic [NUM_PORTS-1:0][63:0] slot_start,
+    input logic [NUM_PORTS-1:0]       slot_before,
+    input logic [         63:0]       leave_bound
 );
 
   // Checkers are not synthesized, so this initial value is allowed here.
@@ -64,6 +68,11 @@ module cps_pm_checker
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
         rx_wake[port] |=> rx_clock_en[port] [* cps_pm_pkg::WAKE_CYCLES]);
+
+    // SLOT LEAVE
+    // The start comparison registered a cycle ahead equals the one it replaces
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        slot_before[port] == (slot_start[port] < leave_bound));
   end
 
 endmodule

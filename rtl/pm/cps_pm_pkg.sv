@@ -23,9 +23,9 @@ package cps_pm_pkg;
   localparam int SLOT_LEAVE_NS = 22;
   localparam int SLOT_LEAVE_CYCLES = 5;
 
-  // Time added to the refusal window for the four cycles from ptp_time_ns to
+  // Time added to the refusal window for the five cycles from ptp_time_ns to
   // l1_req and the age of the look-ahead slot.
-  localparam int SLOT_MARGIN_NS = 16;
+  localparam int SLOT_MARGIN_NS = 18;
 
   // REGISTER OFFSETS, dwords in function 0's space
   localparam logic [REG_ADDR_W-1:0] PREG_HDR = 10'h080;

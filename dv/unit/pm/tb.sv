@@ -7,7 +7,7 @@ module tb_pm;
 
   // Figures of the specification, kept apart from the design's package
   localparam int HIST = 64;
-  localparam int MARGIN_NS = 16;
+  localparam int MARGIN_NS = 18;
   localparam int WAKE_HOLD = 8;
   localparam int BEAT_TAIL = 6;
   localparam int CREDIT_TAIL = 2;
@@ -128,8 +128,8 @@ module tb_pm;
   endfunction
 
   // Refusal in force in cycle m: slots of cycle m-2 against the time of cycle
-  // m-3. A reset in these cycles refuses, and one in cycle m-3 makes every
-  // valid slot near.
+  // m-4 and the window of cycle m-3. A reset in cycle m-1 or m-2 refuses, and
+  // one in cycle m-3 or m-4 makes every valid slot near.
   function automatic bit ref_refuse(input int port, input longint m);
     record_t slots;
     record_t timing;
@@ -137,9 +137,9 @@ module tb_pm;
     u64 horizon;
     if (hist[(m-1)%HIST].rst || hist[(m-2)%HIST].rst) return 1'b1;
     slots   = at(m - 2);
-    timing  = at(m - 3);
+    timing  = at(m - 4);
     held    = at(m - 1);
-    horizon = timing.rst ? '1 : timing.ptp + u64'(timing.window) + u64'(MARGIN_NS);
+    horizon = (timing.rst || at(m - 3).rst) ? '1 : timing.ptp + u64'(at(m - 3).window) + u64'(MARGIN_NS);
     for (int egress = 0; egress < NUM_PORTS; egress++) begin
       if (slots.slot_valid[egress] && slots.slot_start[egress] <= horizon &&
           (egress == port || slots.names[egress][port] || slots.slot_end[egress] <= horizon))
@@ -233,9 +233,9 @@ module tb_pm;
     record_t slots;
     record_t timing;
     slots  = at(n);
-    timing = at(n - 1);
-    if (slots.rst || timing.rst) return '1;
-    if (slots.slot_end[egress] <= timing.ptp + u64'(timing.window) + u64'(MARGIN_NS)) return '1;
+    timing = at(n - 2);
+    if (slots.rst || at(n - 1).rst || timing.rst) return '1;
+    if (slots.slot_end[egress] <= timing.ptp + u64'(at(n - 1).window) + u64'(MARGIN_NS)) return '1;
     return NUM_PORTS'(slots.names[egress]);
   endfunction
 
@@ -556,7 +556,7 @@ module tb_pm;
     wait_cycles(4);
   endtask
 
-  // A slot on egress 2 naming ingress 1: ports 1 and 2 are refused from four
+  // A slot on egress 2 naming ingress 1: ports 1 and 2 are refused from five
   // cycles after the time plus window plus margin reaches the start, port 3 is not.
   task automatic test_refusal();
     u64 start;
@@ -576,11 +576,11 @@ module tb_pm;
     for (int step = 0; step < 400; step++) begin
       tick();
       if (reached < 0 && ptp_time_ns + 64'd1000 + 64'(MARGIN_NS) >= start) reached = cycle;
-      if (reached >= 0 && cycle == reached + 3) begin
+      if (reached >= 0 && cycle == reached + 4) begin
         expect_equal("egress port one cycle before refusal", l1_req[2], 1);
         expect_equal("named ingress one cycle before refusal", l1_req[1], 1);
       end
-      if (reached >= 0 && cycle >= reached + 4) begin
+      if (reached >= 0 && cycle >= reached + 5) begin
         expect_equal("egress port refused", l1_req[2], 0);
         expect_equal("named ingress refused", l1_req[1], 0);
         if (other != 1 && other != 2) expect_equal("unnamed port", l1_req[other], 1);
