@@ -224,7 +224,13 @@ block                        function
   backlog and stream busy time, so the gate is the last step before the
   arbiter. The allowances are the time to the limiting slot, and to the end
   of the covering slot, multiplied by the programmed link rate. Nothing
-  divides.
+  divides. Each product is formed in stage 4 as two partial products, by
+  the whole and by the fraction bits of the rate, and stage 5 adds them
+  before it takes off the link overhead. The sum is exactly the full product
+  shifted down, so the gate is unchanged.
+- The guard window at the link rate (``window_bytes``) is formed the same way
+  over two registers, so a write of LINK_RATE or GUARD_WINDOW reaches it two
+  cycles later, as it reaches the allowances.
 - A named VC1 TLP is admitted only while what is ahead of it on the egress
   leaves the link before the covering slot ends. Without this, named TLPs
   granted late in a slot pile up behind one another and leave after it.

@@ -205,15 +205,35 @@ module cps_tas_guard
   assign ahead.rem     = ahead_rem_q;
 
   // STAGE 4: ALLOWANCE IN BYTES
-  logic [  BYTES_W-1:0] s4_bytes_q        [2];
-  logic [          1:0] s4_window_ok_q;
-  logic                 s4_next_q;
-  logic [NUM_PORTS-1:0] s4_next_ingress_q;
-  logic [ BITMAP_W-1:0] s4_next_tc_q;
-  logic                 s4_cur_q;
-  logic [  BYTES_W-1:0] s4_cur_bytes_q;
-  logic [NUM_PORTS-1:0] s4_cur_ingress_q;
-  logic [ BITMAP_W-1:0] s4_cur_tc_q;
+  // A product by the 8.8 rate is kept as two partial products, by its whole and by its fraction
+  // bits, and the next stage adds them. The sum equals the full product shifted down.
+  typedef struct packed {
+    logic [BYTES_W-1:0] whole;
+    logic [REM_W-1:0]   fraction;
+  } partial_t;
+
+  function automatic partial_t partial_of(input logic [REM_W-1:0] time_ns,
+                                          input logic [RATE_W-1:0] bytes_per_ns);
+    partial_t result;
+    result.whole = BYTES_W'(time_ns) * BYTES_W'(bytes_per_ns[RATE_W-1:RATE_FRAC]);
+    result.fraction = REM_W'(((REM_W + RATE_FRAC)'(time_ns) * (REM_W + RATE_FRAC)'(bytes_per_ns[RATE_FRAC-1:0]))
+        >> RATE_FRAC);
+    return result;
+  endfunction
+
+  function automatic logic [BYTES_W-1:0] sum_of(input partial_t partial);
+    return partial.whole + BYTES_W'(partial.fraction);
+  endfunction
+
+  partial_t                 s4_bytes_q        [2];
+  logic     [          1:0] s4_window_ok_q;
+  logic                     s4_next_q;
+  logic     [NUM_PORTS-1:0] s4_next_ingress_q;
+  logic     [ BITMAP_W-1:0] s4_next_tc_q;
+  logic                     s4_cur_q;
+  partial_t                 s4_cur_bytes_q;
+  logic     [NUM_PORTS-1:0] s4_cur_ingress_q;
+  logic     [ BITMAP_W-1:0] s4_cur_tc_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -227,13 +247,13 @@ module cps_tas_guard
 
   always_ff @(posedge clk) begin
     for (int index = 0; index < 2; index++) begin
-      s4_bytes_q[index] <= BYTES_W'((PRODUCT_W'(s3_limit_q[index]) * PRODUCT_W'(rate)) >> RATE_FRAC);
+      s4_bytes_q[index] <= partial_of(s3_limit_q[index], rate);
       s4_window_ok_q[index] <= s3_limit_q[index] >= window;
     end
     s4_next_ingress_q <= s3_next_ingress_q;
     s4_next_tc_q      <= s3_next_tc_q;
     s4_cur_ingress_q  <= s3_cur_ingress_q;
-    s4_cur_bytes_q    <= BYTES_W'((PRODUCT_W'(s3_cur_end_q) * PRODUCT_W'(rate)) >> RATE_FRAC);
+    s4_cur_bytes_q    <= partial_of(s3_cur_end_q, rate);
     s4_cur_tc_q       <= s3_cur_tc_q;
   end
 
@@ -280,29 +300,43 @@ module cps_tas_guard
     end
   end
 
+  logic [BYTES_W-1:0] s4_allow_bytes[2];
+  logic [BYTES_W-1:0] s4_cur_left_bytes;
+
+  always_comb begin
+    for (int index = 0; index < 2; index++) begin
+      s4_allow_bytes[index] = sum_of(s4_bytes_q[index]);
+    end
+    s4_cur_left_bytes = sum_of(s4_cur_bytes_q);
+  end
+
   always_ff @(posedge clk) begin
     for (int index = 0; index < 2; index++) begin
-      s5_allow_q[index] <= allowance_of(s4_bytes_q[index]);
+      s5_allow_q[index] <= allowance_of(s4_allow_bytes[index]);
     end
     s5_window_ok_q    <= s4_window_ok_q;
     s5_next_ingress_q <= s4_next_ingress_q;
     s5_next_tc_q      <= s4_next_tc_q;
     s5_cur_ingress_q  <= s4_cur_ingress_q;
-    s5_cur_left_q     <= (|s4_cur_bytes_q[BYTES_W-1:NEED_W]) ? '1 : s4_cur_bytes_q[NEED_W-1:0];
+    s5_cur_left_q     <= (|s4_cur_left_bytes[BYTES_W-1:NEED_W]) ? '1 : s4_cur_left_bytes[NEED_W-1:0];
     s5_cur_tc_q       <= s4_cur_tc_q;
   end
 
   // GUARD WINDOW AT THE LINK RATE
+  // Two stages, as for the allowances
+  partial_t           window_partial_q;
   logic [BYTES_W-1:0] window_product;  // bytes
   logic [ NEED_W-1:0] window_bytes_q;
 
-  assign window_product = BYTES_W'((PRODUCT_W'(window) * PRODUCT_W'(rate)) >> RATE_FRAC);
+  assign window_product = sum_of(window_partial_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      window_bytes_q <= '0;
+      window_partial_q <= '0;
+      window_bytes_q   <= '0;
     end else begin
-      window_bytes_q <= (|window_product[BYTES_W-1:NEED_W]) ? '1 : window_product[NEED_W-1:0];
+      window_partial_q <= partial_of(window, rate);
+      window_bytes_q   <= (|window_product[BYTES_W-1:NEED_W]) ? '1 : window_product[NEED_W-1:0];
     end
   end
 
