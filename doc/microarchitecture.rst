@@ -173,6 +173,13 @@ of non-posted and completion TLPs and a sticky *reached* bit.
   this cycle. The scheduler never grants a candidate whose grant is in
   flight, so one cycle of masking is enough. Eligibility is registered;
   ``cps_cand_if`` carries it with the head descriptor.
+- The descriptor and stored bit on ``cps_cand_if`` are registered with the
+  eligibility (the broadcast copy's where the posted queue offers it). A
+  head changes only by a pop, and every pop (accepted, killed or a
+  broadcast's last copy) clears the next eligibility, so an eligible
+  candidate's descriptor is always that of the live head. The checker
+  asserts this. The stored bit can show a cycle late, which only keeps the
+  guard window for that cycle.
 - Blocked ports are not gated here, because ``cps_rx`` discards or completes
   whatever is routed to them.
 

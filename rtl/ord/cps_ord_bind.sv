@@ -23,5 +23,12 @@ bind cps_ord_vc cps_ord_checker #(
     .entry_preached(entry_preached),
     .entry_breached(entry_breached),
     .posted_enq    (posted_enq),
-    .posted_disp   (posted_disp)
+    .posted_disp   (posted_disp),
+    .bcast_sel     (bcast_sel_q),
+    .head_desc     (head_desc),
+    .head_stored   (head_stored),
+    .bcast_desc    (bcast_desc),
+    .bcast_stored  (bcast_stored),
+    .cand_desc     (desc_q),
+    .cand_stored   (stored_q)
 );

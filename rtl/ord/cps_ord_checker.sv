@@ -30,7 +30,16 @@ module cps_ord_checker
     input logic [ENTRIES-1:0] entry_preached,
     input logic [ENTRIES-1:0] entry_breached,
     input logic [  CNT_W-1:0] posted_enq    [2 ** PORT_W],
-    input logic [  CNT_W-1:0] posted_disp   [2 ** PORT_W]
+    input logic [  CNT_W-1:0] posted_disp   [2 ** PORT_W],
+
+    // REGISTERED CANDIDATE
+    input logic      [NUM_EGRESS-1:0] bcast_sel,
+    input cps_desc_t                  head_desc   [NUM_EGRESS][NUM_CLS],
+    input logic                       head_stored [NUM_EGRESS][NUM_CLS],
+    input cps_desc_t                  bcast_desc,
+    input logic                       bcast_stored,
+    input cps_desc_t                  cand_desc   [NUM_EGRESS][NUM_CLS],
+    input logic                       cand_stored [NUM_EGRESS][NUM_CLS]
 );
 
   localparam int IDX_W = $clog2(ENTRIES);
@@ -141,6 +150,25 @@ module cps_ord_checker
       a_elig_live_head :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) elig[e][c] |-> live_q)
       else $error("eligible without a live head, egress %0d class %0d", e, c);
+
+      // REGISTERED CANDIDATE
+      // The scheduler reads the descriptor registered with the eligibility, so
+      // it must be the live head's whenever the candidate is eligible, and a
+      // registered stored bit must still hold.
+      cps_desc_t live_desc;
+      logic      live_stored;
+
+      assign live_desc   = (c == int'(CLS_P) && bcast_sel[e]) ? bcast_desc : head_desc[e][c];
+      assign live_stored = (c == int'(CLS_P) && bcast_sel[e]) ? bcast_stored : head_stored[e][c];
+
+      a_cand_desc_live :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) elig[e][c] |-> cand_desc[e][c] == live_desc)
+      else $error("candidate of egress %0d class %0d is not its head", e, c);
+
+      a_cand_stored_live :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          elig[e][c] && cand_stored[e][c] |-> live_stored)
+      else $error("candidate of egress %0d class %0d stored early", e, c);
 
       a_elig_masked_after_pop :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) popped_q |-> !elig[e][c])

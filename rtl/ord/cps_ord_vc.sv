@@ -80,6 +80,8 @@ module cps_ord_vc
   logic [NUM_EGRESS-1:0] posted_first;
   logic [NUM_EGRESS-1:0] bcast_next;
   logic [NUM_EGRESS-1:0] bcast_sel_q;
+  cps_desc_t desc_q[NUM_EGRESS][NUM_CLS];  // loaded with elig_q
+  logic stored_q[NUM_EGRESS][NUM_CLS];
 
   // ENQUEUE DECODE
   logic [IDX_W-1:0] enq_index;
@@ -269,28 +271,41 @@ module cps_ord_vc
     if (!rst_n) begin
       for (int e = 0; e < NUM_EGRESS; e++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
-          elig_q[e][c] <= 1'b0;
+          elig_q[e][c]   <= 1'b0;
+          stored_q[e][c] <= 1'b0;
         end
       end
       bcast_sel_q <= '0;
     end else begin
       elig_q      <= elig_next;
       bcast_sel_q <= bcast_next;
+      for (int e = 0; e < NUM_EGRESS; e++) begin
+        for (int c = 0; c < NUM_CLS; c++) begin
+          stored_q[e][c] <= (c == int'(CLS_P) && bcast_next[e]) ? bcast_stored : head_stored[e][c];
+        end
+      end
     end
   end
 
   // CANDIDATES
+  // The descriptor and stored bit are registered with the eligibility. A head
+  // changes only by a pop, which clears elig_next, so an eligible candidate's
+  // descriptor is always the live head's. The stored bit may show a cycle
+  // late, which only holds the guard window a cycle longer.
+  always_ff @(posedge clk) begin
+    for (int e = 0; e < NUM_EGRESS; e++) begin
+      for (int c = 0; c < NUM_CLS; c++) begin
+        desc_q[e][c] <= (c == int'(CLS_P) && bcast_next[e]) ? bcast_desc : head_desc[e][c];
+      end
+    end
+  end
+
   always_comb begin
     for (int e = 0; e < NUM_EGRESS; e++) begin
       for (int c = 0; c < NUM_CLS; c++) begin
-        elig[e][c] = elig_q[e][c];
-        if (c == int'(CLS_P) && bcast_sel_q[e]) begin
-          desc[e][c]   = bcast_desc;
-          stored[e][c] = bcast_stored;
-        end else begin
-          desc[e][c]   = head_desc[e][c];
-          stored[e][c] = head_stored[e][c];
-        end
+        elig[e][c]   = elig_q[e][c];
+        desc[e][c]   = desc_q[e][c];
+        stored[e][c] = stored_q[e][c];
       end
     end
   end
