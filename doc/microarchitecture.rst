@@ -255,7 +255,8 @@ block                        function
   guard saw ahead of the winner (registered from the decision) plus its
   length, or the guard window when its tail was not stored. It keeps that
   end only once the grant is accepted, and it drains by 15/8 of the rate a
-  cycle. The guard takes the later of the bound and the backlog.
+  cycle. The drain is registered, so a LINK_RATE write reaches it a cycle
+  later. The guard takes the later of the bound and the backlog.
 - ``cps_tas_common`` mirrors the crossbar's queues from the accepts, the
   buffer reads and the beats that reach each egress: per egress the beats
   matched and not yet moved, per stream the cycles until it has sent what it

@@ -133,7 +133,7 @@ module cps_tas_egress
   // made and only enters the committed bound once it is accepted.
   localparam int FREE_W = NEED_W + AHEAD_FRAC + 1;
 
-  logic [FREE_W-1:0] drain;  // link bytes a cycle, with fraction bits
+  logic [FREE_W-1:0] drain_q;  // link bytes a cycle, with fraction bits
   logic [NEED_W-1:0] ahead_bytes[NUM_EGRESS][NUM_VC];
   logic [NEED_W-1:0] window_bytes;
   logic grant_stored;
@@ -148,8 +148,16 @@ module cps_tas_egress
   logic unused_fraction;
   logic [BACKLOG_BYTES_W-1:0] egress_ahead;
 
-  // 1.875 ns a cycle is 15/8 of the rate, rounded down so that the bound drains no faster than the link
-  assign drain = FREE_W'((RATE_W + 4)'(cfg.rate) * (RATE_W + 4)'(15) >> 3);
+  // 1.875 ns a cycle is 15/8 of the rate, rounded down so that the bound drains no faster than the
+  // link. It is registered, so a rate write applies a cycle later, and the bound does not drain in
+  // the first cycle after a reset.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      drain_q <= '0;
+    end else begin
+      drain_q <= FREE_W'((RATE_W + 4)'(cfg.rate) * (RATE_W + 4)'(15) >> 3);
+    end
+  end
 
   // Indexed by the grant's source, so padded to every value it can take
   localparam int SOURCES = 2 ** PORT_W;
@@ -195,9 +203,9 @@ module cps_tas_egress
     grant_end = (after_ahead > in_window) ? after_ahead : in_window;
   end
 
-  assign grant_end_now = less_drain(grant_end, drain);
+  assign grant_end_now = less_drain(grant_end, drain_q);
   assign free_now = (gnt.gnt_valid && grant_end_now > free_q) ? grant_end_now : free_q;
-  assign free_next = less_drain((accepted && grant_end_now > free_q) ? grant_end_now : free_q, drain);
+  assign free_next = less_drain((accepted && grant_end_now > free_q) ? grant_end_now : free_q, drain_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
