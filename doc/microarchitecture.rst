@@ -194,7 +194,10 @@ ingresses and store VCs and registers it as the grant.
   credits must fit what ``cps_credit_if`` reports less what the grant still
   in flight (``gnt_valid`` this cycle) will take if it is accepted. The
   credits are consumed in ``cps_tx`` at the accept, so they show in
-  ``cps_credit_if`` from the next cycle on.
+  ``cps_credit_if`` from the next cycle on. The data check is one
+  comparison of the candidate's credits plus those of the grant in flight
+  against the pool, one bit wider than the counters. A candidate without
+  data always passes it.
 - A candidate is not granted again while its own grant is in flight.
 - Only candidates that the schedule's gate opens take part. Of those, VC1
   (link VC) candidates are served before VC0. VC0 is served by weighted round

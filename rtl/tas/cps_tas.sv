@@ -31,7 +31,7 @@ module cps_tas
   logic [NUM_QUEUES-1:0] link_vc1;  // queues that use link VC1
   logic [NUM_VC-1:0][NUM_CLS-1:0] in_flight;  // the grant in flight draws on this pool
   logic [NUM_VC-1:0][NUM_CLS-1:0] hdr_free;
-  logic [NUM_VC-1:0][NUM_CLS-1:0][DCRD_W-1:0] data_left;
+  logic [NUM_VC-1:0][NUM_CLS-1:0][DCRD_W-1:0] data_held;  // data credits of the grant in flight
   logic [NUM_QUEUES-1:0] regrant[NUM_EGRESS];  // the candidate of the grant in flight
   logic serve_vc1;
 
@@ -136,13 +136,14 @@ module cps_tas
 
   // CREDIT CHECK
   // The report shows accepts from the next cycle on, so the grant in flight is taken off its pool
-  // here. Its own candidate is not granted again before its queue head moves on.
+  // here. Its own candidate is not granted again before its queue head moves on. A candidate's
+  // data credits and the grant in flight's are added and compared with the pool in one step, one
+  // bit wider than the counters. A candidate without data needs no data credit.
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_pool_vc
     for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_pool_cls
       assign in_flight[vc][cls] = gnt.gnt_valid && gnt.gnt_cls == cls_e'(cls) && (gnt.gnt_vc == 1'(vc) || !vc1_en);
       assign hdr_free[vc][cls] = crd.hdr_avail[vc][cls] > HCRD_W'(in_flight[vc][cls]);
-      assign data_left[vc][cls] = !in_flight[vc][cls] ? crd.data_avail[vc][cls]
-          : (crd.data_avail[vc][cls] > gnt.gnt_dcrd) ? crd.data_avail[vc][cls] - gnt.gnt_dcrd : '0;
+      assign data_held[vc][cls] = in_flight[vc][cls] ? gnt.gnt_dcrd : '0;
     end
   end
 
@@ -155,7 +156,9 @@ module cps_tas
         assign regrant[ingress][Queue] = gnt.gnt_valid && gnt.gnt_src == PORT_W'(ingress) && gnt.gnt_vc == 1'(vc)
             && gnt.gnt_cls == cls_e'(cls);
         assign ready[ingress][Queue] = elig[ingress][Queue] && !regrant[ingress][Queue] && hdr_free[vc][cls]
-            && desc[ingress][Queue].data_credits <= data_left[vc][cls];
+            && (desc[ingress][Queue].data_credits == '0
+            || (DCRD_W + 1)'(desc[ingress][Queue].data_credits) + (DCRD_W + 1)'(data_held[vc][cls])
+            <= (DCRD_W + 1)'(crd.data_avail[vc][cls]));
       end
     end
   end
