@@ -202,7 +202,9 @@ ingresses and store VCs and registers it as the grant.
 - Only candidates that the schedule's gate opens take part. Of those, VC1
   (link VC) candidates are served before VC0. VC0 is served by weighted round
   robin over ingress ports with the egress's weights from the registers;
-  within one ingress, posted, completion and non-posted take turns.
+  within one ingress, posted, completion and non-posted take turns. The
+  VC1 and VC0 winners are picked side by side, and whether any VC1
+  candidate is ready chooses between them last.
 
 Each egress port's ``cps_tas`` sits in a ``cps_tas_egress`` with its
 time-aware part, ``cps_tas_sched``. The local sink's arbiter has no schedule,

@@ -26,7 +26,6 @@ module cps_tas
   logic [NUM_QUEUES-1:0] ready[NUM_EGRESS];  // eligible with the credits
   logic [NUM_QUEUES-1:0] open[NUM_EGRESS];  // allowed by the schedule
   logic [NUM_QUEUES-1:0] sched_ready[NUM_EGRESS];
-  logic [NUM_QUEUES-1:0] level_ready[NUM_EGRESS];  // of the link VC being served
   logic vc1_en;
   logic [NUM_QUEUES-1:0] link_vc1;  // queues that use link VC1
   logic [NUM_VC-1:0][NUM_CLS-1:0] in_flight;  // the grant in flight draws on this pool
@@ -38,7 +37,10 @@ module cps_tas
   // ARBITRATION
   logic [NUM_QUEUES-1:0] queue_mask[NUM_EGRESS];  // queues at or after each class pointer
   logic [NUM_QUEUES-1:0] queue_pick[NUM_EGRESS];
-  logic [NUM_EGRESS-1:0] ingress_req;
+  logic [NUM_QUEUES-1:0] vc1_queue_pick[NUM_EGRESS];
+  logic [NUM_QUEUES-1:0] vc0_queue_pick[NUM_EGRESS];
+  logic [NUM_EGRESS-1:0] vc1_req;
+  logic [NUM_EGRESS-1:0] vc0_req;
   logic [NUM_EGRESS-1:0] vc1_mask;  // ingresses at or after the VC1 pointer
   logic [NUM_EGRESS-1:0] wrr_mask;  // ingresses at or after the VC0 pointer
   logic [WEIGHT_W-1:0] wrr_used;  // grants given to the VC0 pointer's ingress
@@ -172,22 +174,19 @@ module cps_tas
   end
 
   // LINK VC1 BEFORE VC0
-  always_comb begin
-    serve_vc1 = 1'b0;
-    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
-      serve_vc1 |= |(sched_ready[ingress] & link_vc1);
-    end
-  end
-
+  // Both levels are picked side by side, and the choice between them comes last
   for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_level
-    assign level_ready[ingress] = sched_ready[ingress] & (serve_vc1 ? link_vc1 : ~link_vc1);
-    assign ingress_req[ingress] = |level_ready[ingress];
-    assign queue_pick[ingress]  = first_queue(level_ready[ingress], queue_mask[ingress]);
+    assign vc1_req[ingress] = |(sched_ready[ingress] & link_vc1);
+    assign vc0_req[ingress] = |(sched_ready[ingress] & ~link_vc1);
+    assign vc1_queue_pick[ingress] = first_queue(sched_ready[ingress] & link_vc1, queue_mask[ingress]);
+    assign vc0_queue_pick[ingress] = first_queue(sched_ready[ingress] & ~link_vc1, queue_mask[ingress]);
+    assign queue_pick[ingress] = serve_vc1 ? vc1_queue_pick[ingress] : vc0_queue_pick[ingress];
   end
 
   // Round robin over ingresses on VC1, weighted round robin on VC0
-  assign ingress_pick = first_ingress(ingress_req, serve_vc1 ? vc1_mask : wrr_mask);
-  assign grant = gnt.may_grant && |ingress_req;
+  assign serve_vc1 = |vc1_req;
+  assign ingress_pick = serve_vc1 ? first_ingress(vc1_req, vc1_mask) : first_ingress(vc0_req, wrr_mask);
+  assign grant = gnt.may_grant && (|vc1_req || |vc0_req);
 
   always_comb begin
     win_src    = '0;
