@@ -146,6 +146,14 @@ links, descriptors and VOQ next links in flops.
   the crossbar. Its credits are returned when it is freed if its end status
   is known and is ``END_GOOD`` or ``END_ERR``; if the end has not arrived
   yet, the return waits for it; an ``END_NULL`` TLP returns nothing.
+- A cell freed by the stream passes through a register on its way to the
+  free list, so it is back on the list in the cycle after the beat that
+  frees it. A cut-through TLP's spare comes back in that cycle too. The
+  TLP's credits are still returned in the cycle of its free, because
+  ``cps_rx`` holds a returned credit for two registers before it shows at
+  the ``rx_fc_*`` counters, so the cell is on the list before the partner
+  can use the credit. Returning the credits a cycle later as well cost the
+  large build 0.2 % of throughput (89.9 % at seed 11).
 
 Ordering: cps_ord
 -----------------

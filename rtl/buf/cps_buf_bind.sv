@@ -29,6 +29,7 @@ bind cps_buf_vc cps_buf_checker #(
     .cell_alloc      (u_store.cell_alloc),
     .cell_free_empty (u_store.cell_free_empty),
     .cell_free_count (u_store.cell_free_count),
+    .cell_free_held  (cell_free_valid_q),
     .walk_push       (u_store.walk_push),
     .walk_cell       (u_store.walk_cell),
     .spare_count     (u_store.spare_count),

@@ -44,6 +44,7 @@ module cps_buf_checker
     input logic               cell_alloc,
     input logic               cell_free_empty,
     input logic [   CELL_W:0] cell_free_count,
+    input logic               cell_free_held,   // a freed cell in the free register
     input logic               walk_push,
     input logic [ CELL_W-1:0] walk_cell,
     input logic [SPARE_W-1:0] spare_count,
@@ -198,6 +199,12 @@ module cps_buf_checker
   a_cell_free_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(cell_free_count) <= CELLS)
   else $error("cps_buf: cell free list holds more cells than exist");
+
+  // A cell waiting in the free register is on no list yet
+  a_cell_free_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      int'(cell_free_count) + int'(cell_free_held) <= CELLS)
+  else $error("cps_buf: a cell in the free register is also on the free list");
 
   a_spare_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(spare_count) <= SPARES)

@@ -432,15 +432,17 @@ module cps_buf_store
   end
 
   // SPARES
-  logic free_spare;
-
-  assign free_spare = tlp_free_valid && entry_spare[tlp_free_entry];
+  // A spare freed by the stream counts a cycle later, with its last cell,
+  // which reaches the free list through the cell free register.
+  logic free_spare_q;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      spare_count <= SPARE_W'(SPARES);
+      free_spare_q <= 1'b0;
+      spare_count  <= SPARE_W'(SPARES);
     end else begin
-      spare_count <= spare_count - SPARE_W'(cut_through) + SPARE_W'(spare_on_end) + SPARE_W'(free_spare)
+      free_spare_q <= tlp_free_valid && entry_spare[tlp_free_entry];
+      spare_count  <= spare_count - SPARE_W'(cut_through) + SPARE_W'(spare_on_end) + SPARE_W'(free_spare_q)
           + SPARE_W'(walk_finish && walk_spare);
     end
   end

@@ -108,6 +108,26 @@ module cps_buf_vc
   logic        [        CELL_W-1:0] cell_free_index;
   logic                             tlp_free_valid;
   logic        [       ENTRY_W-1:0] tlp_free_entry;
+  logic                             cell_free_valid_q;
+  logic        [        CELL_W-1:0] cell_free_index_q;
+
+  // CELL FREE REGISTER
+  // A cell freed by the stream reaches the free list a cycle later, while
+  // the TLP's credits still return in the cycle of its free. The receive
+  // unit holds a returned credit for two registers before the pins, so the
+  // cell is on the list before the partner can use the credit. The spare of
+  // a cut-through TLP comes back a cycle late for the same reason.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      cell_free_valid_q <= 1'b0;
+    end else begin
+      cell_free_valid_q <= cell_free_valid;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    cell_free_index_q <= cell_free_index;
+  end
 
   cps_buf_store #(
       .ENTRIES(ENTRIES),
@@ -150,8 +170,8 @@ module cps_buf_vc
       .cell_read_valid      (cell_read_valid),
       .cell_read_index      (cell_read_index),
       .cell_read_data       (cell_read_data),
-      .cell_free_valid      (cell_free_valid),
-      .cell_free_index      (cell_free_index),
+      .cell_free_valid      (cell_free_valid_q),
+      .cell_free_index      (cell_free_index_q),
       .tlp_free_valid       (tlp_free_valid),
       .tlp_free_entry       (tlp_free_entry),
       .ret_hdr              (ret_hdr),

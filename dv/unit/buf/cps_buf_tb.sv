@@ -242,6 +242,9 @@ module cps_buf_tb;
   int                            exp_ret_data                                            [NUM_VC] [    NUM_CLS];
   int                            open_id                                                 [NUM_VC];
 
+  // A cut-through TLP freed by its last beat gives its spare back in the next cycle
+  int                            freed_spares                                            [NUM_VC];
+
   // Statistics
   int                            stat_beats;
   int                            stat_tlps_out;
@@ -817,7 +820,7 @@ module cps_buf_tb;
               exp_ret_data[vc][tlps[id].desc.cls] += int'(tlps[id].desc.data_credits);
             end
             if (tlps[id].cut && tlps[id].status != END_GOOD) begin
-              spare_back[vc]++;
+              freed_spares[vc]++;
             end
           end
         end
@@ -871,7 +874,8 @@ module cps_buf_tb;
         spare_back[vc]++;
       end
       ref_spares[vc] += spare_back[vc];
-      spare_back[vc] = 0;
+      spare_back[vc] = freed_spares[vc];
+      freed_spares[vc] = 0;
       if (ref_spares[vc] > spares_of(vc)) begin
         fail($sformatf("vc %0d reference holds %0d spares", vc, ref_spares[vc]));
       end
@@ -1021,6 +1025,7 @@ module cps_buf_tb;
       ref_pending[vc] = '0;
       ref_spares[vc]  = spares_of(vc);
       spare_back[vc]  = 0;
+      freed_spares[vc] = 0;
       killed_null[vc].delete();
       killed_err[vc].delete();
       stream_items[vc].delete();
