@@ -273,3 +273,111 @@ notes only. Rows marked open are in the known issues.
      - medium
      - Open. Let the stream accept ahead when the egress is idle.
      - not measured; ``throughput`` loads every ingress
+
+Review of the timing plan
+-------------------------
+
+The plan to pipeline the design for the slow corner was reviewed by one
+reviewer who had no part in it, from the requirements, the architecture and
+the plan only. Parts of the plan that were not built in this change are
+marked open, with what they need when they are built.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R-T1
+     - With the grant in flight taken out of the gate and the winner's end
+       registered relative to the base, the third of four back-to-back
+       stored VC0 writes to an idle egress is judged against a bound that
+       misses the grant of two cycles before, so the fourth ends about one
+       link time inside a protected slot.
+     - high
+     - Open, because the in-flight bound was not moved out of the gate in
+       this change. The gate still adds the grant in flight in its own
+       cycle. When it moves, the winner's link time is registered and the
+       gate compares its bytes plus that time with the allowance less the
+       base, and the checker compares the bound with an exact shadow of the
+       buffer and every grant not declined.
+     - ``schedule``, ``sched_backlog`` on the unchanged bound
+   * - R-T2
+     - A per-stream budget precomputed from the stream's registers misses a
+       grant accepted by another egress in the cycle before, so a stored
+       write queued behind it ends inside the slot.
+     - high
+     - Open, for the same reason. The per-stream term still comes from this
+       cycle's busy time. When it is precomputed, it must come from the
+       stream's next state plus the beats of every grant registered to that
+       stream.
+     - ``sched_cross``, ``schedule`` on the unchanged term
+   * - R-T3
+     - A registered candidate descriptor outlives a head removed without a
+       grant (killed, flushed or contained), so a grant reserves credits and
+       link time for one TLP and the stream sends another.
+     - high
+     - Every head removal in the buffer is a pop reported on the queue
+       interface (an accept, a killed head's own pop or a broadcast's last
+       copy), and every pop clears the next eligibility. A flushed egress
+       still drains its queues through grants, and containment does not
+       remove heads in these units yet. The descriptor is therefore
+       registered with the eligibility and no accept-side compare is added.
+       The checker asserts that an eligible candidate shows its live head's
+       descriptor, so a later removal path that skips the pop report fails.
+     - ``ord`` unit test, ``order_killed_head``, ``random``, ``resets``
+   * - R-T4
+     - A registered cell free separates a cut-through read's free from the
+       nullify settle, so a cell's credit is returned that the TLP never
+       consumed.
+     - high
+     - Credits come back per TLP at its free, once its end is known, not per
+       cell, and a rewind involves no stream free. Only the cell free is
+       registered. The credits still return in the free cycle, and the
+       receive unit's two credit registers keep them from the pins until the
+       cell is on the list. The spare of a cut-through TLP is counted a
+       cycle later, with its cell. The checker asserts that a cell in the
+       register is on no list and that no cell is taken from an empty list.
+     - ``buf`` unit test (worst packing, spares a cycle after the free),
+       ``nullify``, ``header_flood``, ``credit_race``
+   * - R-T5
+     - A fixed hold-back of two grants in the credit pool hangs an egress
+       whose partner advertises one NPH or one maximum write of data.
+     - medium
+     - Open, because the egress credit charge was not registered. When it
+       is, each reservation is released in the cycle its charge lands, with
+       an assertion that reserved plus consumed stays within the limit.
+     - not built
+   * - R-T6
+     - A registered receive consume lets the overflow check take a second
+       header-only TLP against one header credit.
+     - medium
+     - Open, because the receive unit was not changed. When it is, the check
+       must add the consume still held in the register, and a test must
+       overrun by one header-only TLP in consecutive cycles.
+     - not built
+   * - R-T7
+     - The plan ages the crossbar's heuristics and adds a cycle to every
+       decline, and wins no throughput back.
+     - high
+     - The crossbar stream and the accept register were not changed, and
+       the changes made here leave every decision cycle-exact or
+       conservative. Throughput is unchanged: 90.1 % large and 87.5 % small
+       against 90 %, and the small build's miss stays a known issue.
+     - ``throughput`` (large seed 11, small seed 1)
+   * - R-T8
+     - The lead check, the guard and the L1 refusal see the time or a
+       committed table a cycle or more later than the specification's
+       figures allow.
+     - low
+     - The power unit keeps its leave bound an absolute time compared with
+       the current time, and its start comparison is made a cycle ahead
+       with the same result. The pin register's cycle is in 2 ns more of L1
+       margin. The guard's products were split inside their stages, so no
+       stage was added to the look-ahead or the guard. The lead check was
+       not split and still uses the specification's write time, so
+       MIN_LEAD stays as specified.
+     - ``pm`` unit test, ``l1_slot``, ``sched_lead``, ``sched_commit``
