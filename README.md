@@ -97,18 +97,21 @@ Synthesis at the slow corner (1875 ps) misses the clock in both builds.
 The table gives `make synth` and `make synth-check` on today's RTL. The
 synthesis report times the netlist with ideal clocks and wires taken from
 fan-out, and its layout estimate adds wires, a clock tree and port buffers
-(see `tools/`). OpenSTA times the same netlist with ideal clocks.
+(see `tools/`). OpenSTA times the same netlist with ideal clocks. The large
+build's figures are from the RTL before the registers added to the
+candidates, the grant pick, the guard, the VOQ, the cell free list and the
+power unit, where the small build missed by -1348 ps, -924 ps and -792 ps.
 
-| figure | large | small |
-| --- | --- | --- |
-| worst setup slack, synthesis report | -2166 ps | -1348 ps |
-| worst setup slack, synthesis layout estimate | -1718 ps | -924 ps |
-| worst setup slack, OpenSTA on the same netlist | -1408 ps | -792 ps |
-| worst hold slack, OpenSTA on the same netlist | -12.9 ps | -12.9 ps |
-| cells | 1,413,721 | 650,558 |
-| registers | 270,976 | 137,463 |
-| area | 297,760 um² | 119,602 um² |
-| macros | 16 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 80 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
+| figure | make target | large | small |
+| --- | --- | --- | --- |
+| worst setup slack, synthesis report | `make synth` | -2166 ps | -1049 ps |
+| worst setup slack, synthesis layout estimate | `make synth` | -1718 ps | -764 ps |
+| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -1408 ps | -544 ps |
+| worst hold slack, OpenSTA on the same netlist | `make synth-check` | -12.9 ps | -12.9 ps |
+| cells | `make synth` | 1,413,721 | 656,132 |
+| registers | `make synth` | 270,976 | 140,557 |
+| area | `make synth` | 297,760 um² | 120,462 um² |
+| macros | `make synth` | 16 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 80 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
 
 `make pnr BUILD=small` was last run on an older netlist, from before the
 egress buffer and the scheduler were connected, whose layout estimate was
@@ -128,13 +131,16 @@ fail `make test`. The list below also holds what is not built or not run.
   data, about a tenth of the time. Two rounds of tuning of the matching did
   not reach the target. The large build meets it by a small margin (90.1 %).
 - Timing: neither build meets 533 MHz at the slow corner (figures above).
-  On today's RTL the worst paths run from the ingress queue heads, the
-  configuration's link rate, the ordering unit's broadcast select and the
-  egress backlog into the scheduler's grant registers, and from the
-  crossbar's accept into the ingress buffer's fetch. One attempt registered
-  the accept before the fetch. It took that family out of the 400 worst
-  paths but left the worst slack at -1382 ps, set by the grant paths, and
-  cost a cycle of latency, so it was not taken in. Hold at the fast corner
+  In the small build the worst paths now run from the grant register
+  through the end bound of the grant in flight, the guard's need and gate
+  and the pick back into the grant register, and from the crossbar
+  stream's queue count and front into the ingress buffer's fetch. Taking
+  the grant in flight out of the gate, registering the crossbar stream's
+  accept rules and registering the egress credit charge are not built.
+  Review findings R-T1, R-T2, R-T5 and R-T6 of the design review say what
+  each needs. One attempt registered the accept before the fetch. It took
+  that family out of the 400 worst paths but cost a cycle of latency, so it
+  was not taken in. Hold at the fast corner
   is missed at the ports in the small layout, where the minimum input delay
   is small against the clock tree's insertion delay.
 - Review findings M1, M5, M7 and M8 of the design review are open: the
