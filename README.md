@@ -97,20 +97,21 @@ Synthesis at the slow corner (1875 ps) misses the clock in both builds.
 The table gives `make synth` and `make synth-check` on today's RTL. The
 synthesis report times the netlist with ideal clocks and wires taken from
 fan-out, and its layout estimate adds wires, a clock tree and port buffers
-(see `tools/`). OpenSTA times the same netlist with ideal clocks. The large
-build's figures are from the RTL before the registers added to the
-candidates, the grant pick, the guard, the VOQ, the cell free list and the
-power unit, where the small build missed by -1348 ps, -924 ps and -792 ps.
+(see `tools/`). OpenSTA times the same netlist with ideal clocks. Before
+the registers added to the candidates, the grant pick, the guard, the VOQ,
+the cell free list and the power unit, the three setup figures were
+-2166 ps, -1718 ps and -1408 ps (large) and -1348 ps, -924 ps and -792 ps
+(small).
 
 | figure | make target | large | small |
 | --- | --- | --- | --- |
-| worst setup slack, synthesis report | `make synth` | -2166 ps | -1049 ps |
-| worst setup slack, synthesis layout estimate | `make synth` | -1718 ps | -764 ps |
-| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -1408 ps | -544 ps |
+| worst setup slack, synthesis report | `make synth` | -1625 ps | -1049 ps |
+| worst setup slack, synthesis layout estimate | `make synth` | -1182 ps | -764 ps |
+| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -976 ps | -544 ps |
 | worst hold slack, OpenSTA on the same netlist | `make synth-check` | -12.9 ps | -12.9 ps |
-| cells | `make synth` | 1,413,721 | 656,132 |
-| registers | `make synth` | 270,976 | 140,557 |
-| area | `make synth` | 297,760 um² | 120,462 um² |
+| cells | `make synth` | 1,446,209 | 656,132 |
+| registers | `make synth` | 281,129 | 140,557 |
+| area | `make synth` | 303,272 um² | 120,462 um² |
 | macros | `make synth` | 16 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 80 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
 
 `make pnr BUILD=small` was last run on an older netlist, from before the
@@ -131,7 +132,7 @@ fail `make test`. The list below also holds what is not built or not run.
   data, about a tenth of the time. Two rounds of tuning of the matching did
   not reach the target. The large build meets it by a small margin (90.1 %).
 - Timing: neither build meets 533 MHz at the slow corner (figures above).
-  In the small build the worst paths now run from the grant register
+  In both builds the worst paths now run from the grant register
   through the end bound of the grant in flight, the guard's need and gate
   and the pick back into the grant register, and from the crossbar
   stream's queue count and front into the ingress buffer's fetch. Taking
