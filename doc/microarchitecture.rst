@@ -127,6 +127,12 @@ links, descriptors and VOQ next links in flops.
 - Dequeue happens in the cycle of the accept on ``cps_accept_if`` (the
   crossbar's answer to a grant). The popped TLP joins the stream of its VC.
   ``cps_voq_if.deq_*`` reports every pop in the same cycle.
+- Each queue keeps the entry behind its head in a register, so that a pop
+  reads the next head's descriptor straight away and only the link after
+  it on the way. An enqueue to a queue of one entry, or of two with a pop in
+  the same cycle, loads the register with the new entry. The checker
+  asserts that the register equals the head's link at every pop from a
+  queue of two or more.
 - Each VC stream holds at most two TLPs: the one being sent and the next one.
   It reads the next TLP's beat 0 ahead so that back-to-back TLPs have no
   idle cycle. A beat is offered only after it has been written (the read of
@@ -148,6 +154,14 @@ links, descriptors and VOQ next links in flops.
   the crossbar. Its credits are returned when it is freed if its end status
   is known and is ``END_GOOD`` or ``END_ERR``; if the end has not arrived
   yet, the return waits for it; an ``END_NULL`` TLP returns nothing.
+- A cell freed by the stream passes through a register on its way to the
+  free list, so it is back on the list in the cycle after the beat that
+  frees it. A cut-through TLP's spare comes back in that cycle too. The
+  TLP's credits are still returned in the cycle of its free, because
+  ``cps_rx`` holds a returned credit for two registers before it shows at
+  the ``rx_fc_*`` counters, so the cell is on the list before the partner
+  can use the credit. Returning the credits a cycle later as well cost the
+  large build 0.2 % of throughput (89.9 % at seed 11).
 
 Ordering: cps_ord
 -----------------
@@ -175,6 +189,13 @@ of non-posted and completion TLPs and a sticky *reached* bit.
   this cycle. The scheduler never grants a candidate whose grant is in
   flight, so one cycle of masking is enough. Eligibility is registered;
   ``cps_cand_if`` carries it with the head descriptor.
+- The descriptor and stored bit on ``cps_cand_if`` are registered with the
+  eligibility (the broadcast copy's where the posted queue offers it). A
+  head changes only by a pop, and every pop (accepted, killed or a
+  broadcast's last copy) clears the next eligibility, so an eligible
+  candidate's descriptor is always that of the live head. The checker
+  asserts this. The stored bit can show a cycle late, which only keeps the
+  guard window for that cycle.
 - Blocked ports are not gated here, because ``cps_rx`` discards or completes
   whatever is routed to them.
 
@@ -189,12 +210,17 @@ ingresses and store VCs and registers it as the grant.
   credits must fit what ``cps_credit_if`` reports less what the grant still
   in flight (``gnt_valid`` this cycle) will take if it is accepted. The
   credits are consumed in ``cps_tx`` at the accept, so they show in
-  ``cps_credit_if`` from the next cycle on.
+  ``cps_credit_if`` from the next cycle on. The data check is one
+  comparison of the candidate's credits plus those of the grant in flight
+  against the pool, one bit wider than the counters. A candidate without
+  data always passes it.
 - A candidate is not granted again while its own grant is in flight.
 - Only candidates that the schedule's gate opens take part. Of those, VC1
   (link VC) candidates are served before VC0. VC0 is served by weighted round
   robin over ingress ports with the egress's weights from the registers;
-  within one ingress, posted, completion and non-posted take turns.
+  within one ingress, posted, completion and non-posted take turns. The
+  VC1 and VC0 winners are picked side by side, and whether any VC1
+  candidate is ready chooses between them last.
 
 Each egress port's ``cps_tas`` sits in a ``cps_tas_egress`` with its
 time-aware part, ``cps_tas_sched``. The local sink's arbiter has no schedule,
@@ -226,7 +252,13 @@ block                        function
   backlog and stream busy time, so the gate is the last step before the
   arbiter. The allowances are the time to the limiting slot, and to the end
   of the covering slot, multiplied by the programmed link rate. Nothing
-  divides.
+  divides. Each product is formed in stage 4 as two partial products, by
+  the whole and by the fraction bits of the rate, and stage 5 adds them
+  before it takes off the link overhead. The sum is exactly the full product
+  shifted down, so the gate is unchanged.
+- The guard window at the link rate (``window_bytes``) is formed the same way
+  over two registers, so a write of LINK_RATE or GUARD_WINDOW reaches it two
+  cycles later, as it reaches the allowances.
 - A named VC1 TLP is admitted only while what is ahead of it on the egress
   leaves the link before the covering slot ends. Without this, named TLPs
   granted late in a slot pile up behind one another and leave after it.
@@ -244,7 +276,8 @@ block                        function
   guard saw ahead of the winner (registered from the decision) plus its
   length, or the guard window when its tail was not stored. It keeps that
   end only once the grant is accepted, and it drains by 15/8 of the rate a
-  cycle. The guard takes the later of the bound and the backlog.
+  cycle. The drain is registered, so a LINK_RATE write reaches it a cycle
+  later. The guard takes the later of the bound and the backlog.
 - ``cps_tas_common`` mirrors the crossbar's queues from the accepts, the
   buffer reads and the beats that reach each egress: per egress the beats
   matched and not yet moved, per stream the cycles until it has sent what it
@@ -777,13 +810,16 @@ from cycle ``n - 1``:
 
 PM_STATUS shows the request after that AND.
 
-``cps_pm_slot`` builds the refusal in three registered stages: the horizon
-``ptp_time_ns + L1_WINDOW + 16``, one start and one horizon comparison per
-egress, and the OR over egresses per port. The refusal in force in cycle
-``m`` thus compares the slot of cycle ``m - 2`` with the time of cycle
-``m - 3``. Each 64-bit comparison has a cycle of its own to meet the clock.
-Every stage resets to refusing, so no request can slip through before the
-pipeline holds a real comparison.
+``cps_pm_slot`` builds the refusal in four registered stages: the pin
+register of ``ptp_time_ns``, the horizon ``ptp_time_ns + L1_WINDOW + 18``,
+one start and one horizon comparison per egress, and the OR over egresses
+per port. The refusal in force in cycle ``m`` thus compares the slot of
+cycle ``m - 2`` with the time of cycle ``m - 4``. The pin register takes the
+input delay of ``ptp_time_ns`` off the 64-bit add, and its cycle is in the
+margin (2 ns against a 1.876 ns cycle). Each 64-bit comparison has a cycle
+of its own to meet the clock. Every stage resets to refusing, and the
+horizon stays at its reset value until the pin register holds a real time,
+so no request can slip through before the pipeline holds a real comparison.
 
 A slot leaves ``prot_slot`` up to 22 ns before its end, so the refusal of
 its egress and of the ports it names is held after it leaves. The look-ahead
@@ -794,7 +830,10 @@ bound, which is ``ptp_time_ns`` of five cycles before plus 22 ns. That bound
 is never below the slot's end and at most one ``ptp_time_ns`` step above it.
 The egress keeps the bound and the names, and the hold stays in force while
 the bound is above ``ptp_time_ns`` of the cycle before. The hold joins the
-OR over egresses with the near slots.
+OR over egresses with the near slots. The start comparison is registered a
+cycle ahead, against the bound of the next cycle, so that the leave does not
+wait for a 64-bit comparison after the bound register. The checker asserts
+that it equals the comparison it replaces.
 
 The five cycles are the look-ahead's latency from ``ptp_time_ns`` through
 ``cps_tas_common``, the walk retire, the look-ahead register and

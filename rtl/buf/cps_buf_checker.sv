@@ -44,6 +44,7 @@ module cps_buf_checker
     input logic               cell_alloc,
     input logic               cell_free_empty,
     input logic [   CELL_W:0] cell_free_count,
+    input logic               cell_free_held,   // a freed cell in the free register
     input logic               walk_push,
     input logic [ CELL_W-1:0] walk_cell,
     input logic [SPARE_W-1:0] spare_count,
@@ -71,6 +72,9 @@ module cps_buf_checker
     input logic                  enq_valid,
     input logic [    LIST_W-1:0] enq_list,
     input logic [    LIST_W-1:0] acc_list,
+    input logic                  pop_deep,
+    input logic [   ENTRY_W-1:0] pop_second,
+    input logic [   ENTRY_W-1:0] pop_link,
 
     // STREAM
     input logic                 pop_valid,
@@ -196,6 +200,12 @@ module cps_buf_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(cell_free_count) <= CELLS)
   else $error("cps_buf: cell free list holds more cells than exist");
 
+  // A cell waiting in the free register is on no list yet
+  a_cell_free_held_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      int'(cell_free_count) + int'(cell_free_held) <= CELLS)
+  else $error("cps_buf: a cell in the free register is also on the free list");
+
   a_spare_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(spare_count) <= SPARES)
   else $error("cps_buf: more spares free than exist");
@@ -310,6 +320,11 @@ module cps_buf_checker
   a_acc_list_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acc_valid |-> int'(acc_list) < NUM_LISTS)
   else $error("accept names list %0d of %0d", acc_list, NUM_LISTS);
+
+  // The entry kept behind a popped head is the one its link names
+  a_second_is_link :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop_deep |-> pop_second == pop_link)
+  else $error("cps_buf: entry %0d kept behind a popped head, link %0d", $sampled(pop_second), $sampled(pop_link));
 
   // The bypassed beat is always one of the fetched ones, so the shifted read stays in the tags.
   a_bypass_has_tag :

@@ -71,7 +71,7 @@ runs `make lint`, `make elab`, both builds' `make test`, `make vlt-test` with
 `rtl/cps_large.f` and `rtl/cps_small.f`. The team's tool commands and their
 versions are kept in `tools/` (see the Tools notes there).
 
-The large build, at about 1.2 million cells, is meant to go through the
+The large build, at about 1.4 million cells, is meant to go through the
 router unit by unit from the same `syn/config.mk` and SDC. That flow is not
 set up yet, so only the small build has been taken through `make pnr`.
 
@@ -95,25 +95,32 @@ between builds of the tree. On today's tree it was between 85.7 % and
 89.3 % over seeds 1 to 6.
 
 Synthesis at the slow corner (1875 ps) misses the clock in both builds.
-`make synth BUILD=small` on the RTL with the egress buffer and the scheduler
-connected gives a worst setup slack of -1348 ps with the synthesis layout
-estimate, and `make synth-check` times the same netlist at -792 ps. The
-rest of the table below was measured by `make synth` and `make synth-check`
-on the tree before the egress buffer and the scheduler were connected, and
-is older than the RTL.
+The table gives `make synth` and `make synth-check` on today's RTL. The
+synthesis report times the netlist with ideal clocks and wires taken from
+fan-out, and its layout estimate adds wires, a clock tree and port buffers
+(see `tools/`). OpenSTA times the same netlist with ideal clocks. Before
+the registers added to the candidates, the grant pick, the guard, the VOQ,
+the cell free list and the power unit, the three setup figures were
+-2166 ps, -1718 ps and -1408 ps (large) and -1348 ps, -924 ps and -792 ps
+(small).
 
-| figure | large | small |
-| --- | --- | --- |
-| worst setup slack, synthesis layout estimate | -399 ps | -235 ps |
-| worst setup slack, OpenSTA on the same netlist | -394 ps | -236 ps |
-| cells | 1,165,225 | 490,985 |
-| area | 248,175 um² | 91,484 um² |
-| macros | 16 fakeram7_256x256, 8 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 40 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 12 fakeregfile_64x64 |
+| figure | make target | large | small |
+| --- | --- | --- | --- |
+| worst setup slack, synthesis report | `make synth` | -1625 ps | -1049 ps |
+| worst setup slack, synthesis layout estimate | `make synth` | -1182 ps | -764 ps |
+| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -976 ps | -544 ps |
+| worst hold slack, OpenSTA on the same netlist | `make synth-check` | -12.9 ps | -12.9 ps |
+| cells | `make synth` | 1,446,209 | 656,132 |
+| registers | `make synth` | 281,129 | 140,557 |
+| area | `make synth` | 303,272 um² | 120,462 um² |
+| macros | `make synth` | 16 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 80 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
 
-`make pnr BUILD=small` on that older netlist reached GDS with every net
-routed and no router DRC or antenna violation, at -280.5 ps of setup slack
-and -193.6 ps of hold slack at the slow corner. Equivalence of the routed
-netlist and the netlist test have not been run.
+`make pnr BUILD=small` was last run on an older netlist, from before the
+egress buffer and the scheduler were connected, whose layout estimate was
+-235 ps. It reached GDS with every net routed and no router DRC or antenna
+violation, at -280.5 ps of setup slack and -193.6 ps of hold slack at the
+slow corner. Equivalence of the routed netlist and the netlist test have
+not been run.
 
 ## Known issues
 
@@ -126,13 +133,16 @@ fail `make test`. The list below also holds what is not built or not run.
   data, about a tenth of the time. Two rounds of tuning of the matching did
   not reach the target. The large build meets it by a small margin (90.8 %).
 - Timing: neither build meets 533 MHz at the slow corner (figures above).
-  On today's RTL the worst paths run from the ingress queue heads, the
-  configuration's link rate, the ordering unit's broadcast select and the
-  egress backlog into the scheduler's grant registers, and from the
-  crossbar's accept into the ingress buffer's fetch. One attempt registered
-  the accept before the fetch. It took that family out of the 400 worst
-  paths but left the worst slack at -1382 ps, set by the grant paths, and
-  cost a cycle of latency, so it was not taken in. Hold at the fast corner
+  In both builds the worst paths now run from the grant register
+  through the end bound of the grant in flight, the guard's need and gate
+  and the pick back into the grant register, and from the crossbar
+  stream's queue count and front into the ingress buffer's fetch. Taking
+  the grant in flight out of the gate, registering the crossbar stream's
+  accept rules and registering the egress credit charge are not built.
+  Review findings R-T1, R-T2, R-T5 and R-T6 of the design review say what
+  each needs. One attempt registered the accept before the fetch. It took
+  that family out of the 400 worst paths but cost a cycle of latency, so it
+  was not taken in. Hold at the fast corner
   is missed at the ports in the small layout, where the minimum input delay
   is small against the clock tree's insertion delay.
 - Review findings M1, M5 and M8 of the design review are fixed, and M7 is
