@@ -194,6 +194,7 @@ int cm_cfg_routing_offset(int fn, int off) {
     case 0x028:
     case 0x02c:
     case 0x030:
+    case 0x03c:
     case 0x044:
     case 0x058: return 1;
     case 0x148:
@@ -341,6 +342,8 @@ void cm_cfg_route_regs(cm_route_regs_t *regs) {
     b->pref_base = (uint64_t)r[0x028 >> 2] << 32 | (uint64_t)((pref >> 4) & 0xfff) << 20;
     b->pref_limit = (uint64_t)r[0x02c >> 2] << 32 | (uint64_t)((pref >> 20) & 0xfff) << 20 | 0xfffff;
     b->d3hot = (r[0x044 >> 2] & 3u) == 3;
+    b->serr = (command >> 8) & 1;
+    b->bridge_serr = (r[0x03c >> 2] >> 17) & 1;
     b->mps_bytes = 128 << (mps > 2 ? 2 : mps);
   }
   regs->tc_vc1 = cm.reg[0][0x148 >> 2] & 0xff;
@@ -367,12 +370,44 @@ static void set_bits(int fn, int off, uint32_t bits, cm_cycle_t lo, cm_cycle_t h
   }
 }
 
+/* ERROR MESSAGES
+ * The enables are taken as they stand when the error is recorded. A change
+ * of one of them near that time leaves the message optional. */
+static void message_cause(int fn, int bit, cm_cycle_t lo, cm_cycle_t hi, int certain) {
+  const uint32_t *r = cm.reg[fn], *up = cm.reg[0];
+  int severe = (r[0x10c >> 2] >> bit) & 1;
+  int masked = (r[0x108 >> 2] >> bit) & 1;
+  uint32_t control = r[0x058 >> 2], command = r[0x004 >> 2];
+  int kind = bit == UE_POISONED && !severe ? CM_MSG_COR : severe ? CM_MSG_FATAL : CM_MSG_NONFATAL;
+  int allowed, open = 0;
+  cm_cycle_t from = lo - CM_APB_FLUX;
+
+  if (kind == CM_MSG_COR) allowed = !((r[0x114 >> 2] >> 13) & 1) && (control & 1u);
+  else if (kind == CM_MSG_NONFATAL) allowed = !masked && (((control >> 1) & 1u) || ((command >> 8) & 1u));
+  else allowed = !masked && (((control >> 2) & 1u) || ((command >> 8) & 1u));
+  if (bit == UE_UR && !severe) allowed = allowed && ((control >> 3) & 1u);
+  if (fn > 0) allowed = allowed && ((up[0x03c >> 2] >> 17) & 1u) && (kind == CM_MSG_COR || ((up[0x004 >> 2] >> 8) & 1u));
+
+  open |= (cm_cfg_uncertain(fn, 0x058, from, hi, 0) & 0xfu) != 0;
+  open |= (cm_cfg_uncertain(fn, 0x004, from, hi, 0) & 0x100u) != 0;
+  open |= (cm_cfg_uncertain(fn, 0x108, from, hi, 0) >> bit) & 1u;
+  open |= (cm_cfg_uncertain(fn, 0x10c, from, hi, 0) >> bit) & 1u;
+  open |= (cm_cfg_uncertain(fn, 0x114, from, hi, 0) >> 13) & 1u;
+  if (fn > 0) {
+    open |= (cm_cfg_uncertain(0, 0x03c, from, hi, 0) >> 17) & 1u;
+    open |= (cm_cfg_uncertain(0, 0x004, from, hi, 0) >> 8) & 1u;
+  }
+  if (allowed || open) cm_msg_error_cause(cm_cfg_function_id(fn), kind, lo, certain && allowed && !open);
+}
+
 void cm_cfg_record_error(int fn, int bit, const uint32_t *hdr, cm_cycle_t lo, cm_cycle_t hi, int write_id) {
   uint32_t *r = cm.reg[fn];
   uint32_t mask = r[0x108 >> 2], severity = r[0x10c >> 2];
   int advisory = bit == UE_POISONED && !((severity >> bit) & 1);
   int fep = (int)(r[0x118 >> 2] & 0x1f);
   int fep_valid = (r[0x104 >> 2] >> fep) & 1;
+
+  message_cause(fn, bit, lo, hi, write_id != -1);
 
   /* write_id -1: the outcome itself is uncertain, so the bits stay open until software clears them */
   if (write_id == -1) write_id = register_key(fn, 0x104);

@@ -71,6 +71,7 @@ int cm_model_init(int small_build, int seed) {
   cm_versions_reset();
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
   cm_sched_init(cm.nports, cm.small);
+  cm_msg_core_reset(0);
   return 0;
 }
 
@@ -84,6 +85,7 @@ void cm_model_core_reset(void) {
   cm_versions_reset();
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
   cm_sched_reset();
+  cm_msg_core_reset(cm.now);
   note_reset_event(cm.now);
 }
 
@@ -96,6 +98,7 @@ void cm_model_hot_reset(cm_cycle_t cycle) {
   cm_versions_reset();
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
   cm_sched_reset();
+  cm_msg_core_reset(cycle);
   note_reset_event(cycle);
 }
 
@@ -391,6 +394,9 @@ static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, cm_
   }
   if (overflow == 2) cm_cfg_record_error(port, UE_OVERFLOW, hdr, sop, CM_INF, -1);
 
+  /* messages that act in the switch */
+  if (decoded && tlp.kind == CPS_KIND_MSG && plan->error_bit != UE_MALFORMED) cm_msg_rx(port, &tlp, latest, sop, eop);
+
   /* errors */
   if (plan->error_bit >= 0) {
     cm_cycle_t hi = eop + (plan->error_local || plan->ncpl ? CM_LOCAL_LATENCY : CM_ERR_LATENCY);
@@ -608,6 +614,14 @@ int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t
     why[0] = 0;
     result = cm_exp_match(port, dw, ndw, nullified, sop, eop, &exp, why, sizeof(why));
   }
+  if (result == 1 && !nullified && port == 0) {
+    int verdict = cm_msg_tx(dw, ndw, sop, why, sizeof(why));
+    if (verdict == 0) return 0;
+    if (verdict == 2) {
+      cm_error("cycle %lld: %s", eop, why);
+      return 1;
+    }
+  }
   source = result == 1 && nullified ? nullified_source(port, dw, ndw) : -2;
   if (result == 1 && nullified && ((port != 0 && cm.link_up[port]) || (source > 0 && cm.link_up[source])) &&
       cm.nnull_held < (int)(sizeof(cm.null_held) / sizeof(cm.null_held[0]))) {
@@ -743,6 +757,7 @@ void cm_model_port_down(int port, cm_cycle_t cycle) {
 
   /* TLPs from the port come first, TLPs to it are routed against the link going down */
   rx_release(CM_INF, port);
+  cm_msg_port_down(port, cycle);
   cm.link_up[port] = 0;
   cm.link_change[port] = cycle;
   cm_cfg_link_event(port, cycle);
@@ -770,13 +785,14 @@ void cm_model_port_up(int port, cm_cycle_t cycle) {
 int cm_model_outstanding(int port) {
   if (port < 0 || port >= cm.nports) return 0;
   cm_rx_release(CM_INF);
-  return cm_exp_count(port);
+  return cm_exp_count(port) + (port == 0 ? cm_msg_outstanding() : 0);
 }
 
 int cm_model_final_check(void) {
   cm_rx_release(CM_INF);
   null_held_expire(1);
   cm_reads_settle(1);
+  cm_msg_final_check();
   for (int p = 0; p < cm.nports; p++) {
     int count = cm_exp_count(p);
     for (int i = 0; i < cm.nexp && count; i++) {

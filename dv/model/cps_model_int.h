@@ -32,6 +32,7 @@ typedef struct {
   uint64_t mem_base, mem_limit;
   uint64_t pref_base, pref_limit;
   int io_en, mem_en, bme, d3hot;
+  int serr, bridge_serr; /* SERR# Enable of the command register and of the bridge control */
   int mps_bytes;
 } cm_bridge_t;
 
@@ -273,6 +274,17 @@ void cm_exp_remove(cm_exp_t *exp);
 void cm_exp_remove_alternatives(cm_exp_t *exp);
 int cm_exp_counted(const cm_exp_t *exp);
 int cm_exp_count(int port);
+
+/* cps_msg.c */
+enum { CM_MSG_COR = 0, CM_MSG_NONFATAL, CM_MSG_FATAL };
+void cm_msg_reset(cm_cycle_t cycle);
+void cm_msg_core_reset(cm_cycle_t cycle);
+void cm_msg_error_cause(uint32_t id, int kind, cm_cycle_t lo, int certain);
+void cm_msg_rx(int port, const cps_tlp_t *tlp, const cm_route_regs_t *regs, cm_cycle_t sop, cm_cycle_t eop);
+void cm_msg_port_down(int port, cm_cycle_t cycle);
+int cm_msg_tx(const uint32_t *dw, int ndw, cm_cycle_t sop, char *why, int size);
+int cm_msg_outstanding(void);
+void cm_msg_final_check(void);
 
 /* cps_credit.c */
 void cm_credit_reset(int port);

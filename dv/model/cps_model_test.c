@@ -514,6 +514,8 @@ static void test_bus_master(void) {
 
   /* port 1 clear: memory, I/O and atomics are UR, completions and messages pass */
   clear_status();
+  apb_write(0, 0x03c, 1u << 17);
+  apb_write(1, 0x03c, 1u << 17);
   apb_write(1, 0x004, 0x3);
   now += 20;
   cps_build_mem(dw, 0, 0, 0x40000000u, 1, 0xf, 0, 0x0200, 40, 0, 0);
@@ -579,6 +581,8 @@ static void test_bus_master(void) {
   rx(0, dw, 3);
   CHECK(tx(2, dw, 3) == 0, "requests from the upstream port are not gated");
   apb_write(0, 0x004, 0x7);
+  apb_write(0, 0x03c, 0);
+  apb_write(1, 0x03c, 0);
   now += 20;
   cm_reads_settle(1);
   CHECK(cm.errors - before == 1, "one deliberate error in the Bus Master Enable test, %d", cm.errors - before);
@@ -1097,6 +1101,121 @@ static void test_random(int count) {
     CHECK(cm_credit_expected(p, 0, 0) >= 0, "credit query");
 }
 
+/* The switch's own messages: INTx collapse, error messages and PME_TO_Ack gathering */
+static int own_message(uint32_t *dw, int routing, int code, int requester) {
+  return cps_build_msg(dw, 0, routing, code, 0, requester, 0, 0, 0, 0, 0);
+}
+
+static void test_messages(void) {
+  uint32_t dw[8], msg[4], out[3];
+  int before = cm.errors, start = deliberate, last = cm.nports - 1;
+
+  /* INTA of port 2 and INTB of port 1 both drive upstream INTB */
+  clear_status();
+  own_message(dw, CPS_MSG_LOCAL, CPS_MSG_ASSERT_INTA, 0x0400);
+  rx(2, dw, 4);
+  CHECK(outstanding() == 1, "Assert_INTB owed (%d)", outstanding());
+  own_message(msg, CPS_MSG_LOCAL, CPS_MSG_ASSERT_INTA + 1, 0x0000);
+  now += 10;
+  CHECK(tx(0, msg, 4) == 0, "Assert_INTB for INTA of port 2");
+  CHECK(tx(0, msg, 4) != 0, "a second Assert_INTB is refused");
+  deliberate++;
+  own_message(dw, CPS_MSG_LOCAL, CPS_MSG_ASSERT_INTA + 1, 0x0200);
+  rx(1, dw, 4);
+  own_message(dw, CPS_MSG_LOCAL, CPS_MSG_ASSERT_INTA + 4, 0x0400);
+  rx(2, dw, 4);
+  CHECK(outstanding() == 0, "INTB of port 1 still holds upstream INTB");
+  own_message(msg, CPS_MSG_LOCAL, CPS_MSG_ASSERT_INTA + 5, 0x0000);
+  now += 10;
+  CHECK(tx(0, msg, 4) != 0, "Deassert_INTB refused while port 1 asserts it");
+  deliberate++;
+  cm_model_port_down(1, now);
+  now += 10;
+  CHECK(outstanding() == 1, "Deassert_INTB owed once port 1 is down");
+  CHECK(tx(0, msg, 4) == 0, "Deassert_INTB after the link of port 1 went down");
+  own_message(dw, CPS_MSG_LOCAL, CPS_MSG_ASSERT_INTA + 3, 0x0000);
+  rx(0, dw, 4);
+  CHECK(outstanding() == 0, "INTx from the upstream port ends in the switch");
+  own_message(msg, CPS_MSG_LOCAL, CPS_MSG_ASSERT_INTA + 3, 0x0000);
+  msg[0] |= 1u << 20;
+  CHECK(tx(0, msg, 4) != 0, "an INTx message on TC1 is refused");
+  deliberate++;
+  now += 100;
+  cm_model_port_up(1, now);
+  now += 3000;
+
+  /* error messages of function 1 need its enables and function 0's SERR# enables */
+  apb_write(1, 0x058, 0xfu | 2u << 5);
+  now += 50;
+  cps_build_mem(dw, 0, 0, 0x91000000u, 1, 0xf, 0, 0x0200, 60, 0, 0);
+  rx(1, dw, 3);
+  cps_build_cpl(out, 0, 0, CPS_CPL_UR, 0x0100, 0, 4, 0x0200, 60, 0, 0, 0);
+  CHECK(tx(1, out, 3) == 0, "UR completion at port 1");
+  own_message(msg, CPS_MSG_TO_RC, CPS_MSG_ERR_NONFATAL, 0x0100);
+  CHECK(outstanding() == 0, "no ERR_NONFATAL without function 0's SERR# enables");
+  CHECK(tx(0, msg, 4) != 0, "and one sent is refused");
+  deliberate++;
+  apb_write(0, 0x03c, 1u << 17);
+  apb_write(0, 0x004, 0x107);
+  now += 20;
+  rx(1, dw, 3);
+  rx(1, dw, 3);
+  CHECK(tx(1, out, 3) == 0 && tx(1, out, 3) == 0, "two UR completions at port 1");
+  CHECK(outstanding() == 1, "ERR_NONFATAL owed (%d)", outstanding());
+  CHECK(tx(0, msg, 4) == 0, "one ERR_NONFATAL for a burst of two");
+  CHECK(outstanding() == 0, "nothing more owed");
+  own_message(msg, CPS_MSG_TO_RC, CPS_MSG_ERR_NONFATAL, 0x0108);
+  CHECK(tx(0, msg, 4) != 0, "ERR_NONFATAL with another function's ID is refused");
+  deliberate++;
+
+  /* received error messages pass with both bridges' SERR# enables */
+  own_message(dw, CPS_MSG_TO_RC, CPS_MSG_ERR_FATAL, 0x0400);
+  rx(2, dw, 4);
+  CHECK(outstanding() == 0, "ERR_FATAL of port 2 ends in the switch without its own enables");
+  apb_write(2, 0x03c, 1u << 17);
+  apb_write(2, 0x004, 0x107);
+  now += 20;
+  rx(2, dw, 4);
+  CHECK(tx(0, dw, 4) == 0, "ERR_FATAL of port 2 forwarded");
+  apb_write(0, 0x004, 0x7);
+  now += 20;
+  rx(2, dw, 4);
+  own_message(dw, CPS_MSG_TO_RC, CPS_MSG_ERR_COR, 0x0400);
+  rx(2, dw, 4);
+  CHECK(tx(0, dw, 4) == 0 && outstanding() == 0, "only ERR_COR passes function 0 without SERR# in its command");
+  apb_write(0, 0x03c, 0);
+  apb_write(2, 0x03c, 0);
+  apb_write(2, 0x004, 0x7);
+  apb_write(1, 0x058, 2u << 5);
+  now += 20;
+
+  /* PME_Turn_Off waits for every port that is up */
+  own_message(dw, CPS_MSG_BCAST, CPS_MSG_PME_TURN_OFF, 0x0000);
+  rx(0, dw, 4);
+  for (int p = 1; p <= last; p++) CHECK(tx(p, dw, 4) == 0, "PME_Turn_Off to port %d", p);
+  own_message(msg, CPS_MSG_GATHER, CPS_MSG_PME_TO_ACK, 0x0000);
+  for (int p = 1; p < last; p++) {
+    own_message(dw, CPS_MSG_GATHER, CPS_MSG_PME_TO_ACK, (uint32_t)p << 9);
+    rx(p, dw, 4);
+  }
+  CHECK(outstanding() == 0, "no PME_TO_Ack before the last port answers");
+  CHECK(tx(0, msg, 4) != 0, "and one sent is refused");
+  deliberate++;
+  cm_model_port_down(last, now);
+  now += 10;
+  CHECK(outstanding() == 1, "PME_TO_Ack owed once the last port is down");
+  CHECK(tx(0, msg, 4) == 0, "one PME_TO_Ack");
+  own_message(dw, CPS_MSG_GATHER, CPS_MSG_PME_TO_ACK, 0x0200);
+  rx(1, dw, 4);
+  CHECK(outstanding() == 0, "a stray PME_TO_Ack ends in the switch");
+  now += 100;
+  cm_model_port_up(last, now);
+  now += 3000;
+  CHECK(outstanding() == 0, "nothing owed at the end of the message test");
+  CHECK(cm.errors - before == deliberate - start, "%d model errors in the message test, %d deliberate",
+        cm.errors - before, deliberate - start);
+}
+
 int main(void) {
   cm_model_init(0, 1);
   test_codec();
@@ -1115,6 +1234,7 @@ int main(void) {
   test_report_up();
   test_source_down();
   test_uncertainty();
+  test_messages();
   test_random(20000);
   test_errors_and_resets();
 
@@ -1133,6 +1253,7 @@ int main(void) {
   test_flush_completer();
   test_report_up();
   test_source_down();
+  test_messages();
   test_random(5000);
   CHECK(cm_model_final_check() == deliberate, "small build: %d model errors, %d deliberate", cm.errors, deliberate);
 

@@ -294,7 +294,15 @@ static void route_downstream(const cm_route_regs_t *regs, int port, const cps_tl
     case CPS_KIND_CPL:
     case CPS_KIND_MSG:
       if (tlp->kind == CPS_KIND_MSG && (tlp->type & 7) == CPS_MSG_TO_RC) {
-        set(route, CM_RT_FORWARD, 0);
+        const cm_bridge_t *up = &regs->bridge[0];
+        int error = tlp->msg_code == CPS_MSG_ERR_COR || tlp->msg_code == CPS_MSG_ERR_NONFATAL ||
+                    tlp->msg_code == CPS_MSG_ERR_FATAL;
+        int uncorrectable = error && tlp->msg_code != CPS_MSG_ERR_COR;
+        /* error messages pass both bridges only with their SERR# enables */
+        if (error && (!own->bridge_serr || !up->bridge_serr || (uncorrectable && (!own->serr || !up->serr))))
+          set(route, CM_RT_CONSUME, -1);
+        else
+          set(route, CM_RT_FORWARD, 0);
         return;
       }
       if (tlp->kind == CPS_KIND_MSG) {

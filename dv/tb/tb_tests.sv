@@ -42,6 +42,7 @@ module tb_tests
   localparam int REG_VC1_ENABLE = 'h14c;
   localparam int MPS_512 = 'h40;
   localparam int BRIDGE_SBR = 'h0040_0000;
+  localparam int BRIDGE_SERR = 'h0002_0000;
   localparam int CFG_TAG_FIRST = 'hf0;  // tags of the testbench's own configuration requests
 
   localparam int MIX_RANDOM = 0;
@@ -815,6 +816,9 @@ module tb_tests
   task automatic test_smoke();
     plan_t list[$];
     tx_log_enable = 1'b1;
+
+    // ERR_COR from below passes both bridges only with their SERR# enables
+    for (int func = 0; func < NUM_PORTS; func++) cfg_write(func, CFG_BRIDGE_CONTROL, BRIDGE_SERR, 'h4);
     smoke_plan(list);
     run_plan(list);
 
