@@ -77,6 +77,8 @@ module tb_link
     return !rx_busy[PORT] && rx_queue[PORT].size() == 0;
   endfunction
 
+  longint pme_due[$];  // cycles at which PME_TO_Ack answers are queued
+
   // The model hears of a link going down after the switch's first edge with
   // the link down, as TLPs that end at that edge were sent before it knew.
   longint down_cycle;
@@ -84,6 +86,7 @@ module tb_link
 
   function automatic void link_goes_down();
     link_up[PORT] = 1'b0;
+    pme_due.delete();
     if (verbose) $display("[%0d] LINK %0d down", cycle, PORT);
     down_cycle   = cycle;
     down_pending = 1'b1;
@@ -204,6 +207,14 @@ module tb_link
     end
   endfunction
 
+  // PME_TO_ACK ANSWERS
+  function automatic void pme_send_due();
+    while (pme_due.size() != 0 && pme_due[0] <= cycle) begin
+      void'(pme_due.pop_front());
+      rx_queue[PORT].push_back(make_msg(ROUTE_GATHERED, MSG_PME_TO_ACK, 0, endpoint_id(PORT), 0, 0, 0, 0));
+    end
+  endfunction
+
   // RX DRIVER
   tlp_t rx_cur;
   int   rx_beat;
@@ -216,6 +227,7 @@ module tb_link
   bit   rx_held;
   bit   rx_kick;  // the hold has just been released
   int   rx_wait;  // idle cycles the test asked for before the next beat
+  bit   rx_overran;  // the current TLP went without its credit
 
   function automatic void rx_start();
     rx_cur = rx_queue[PORT].pop_front();
@@ -278,7 +290,11 @@ module tb_link
     rx_held = 1'b0;
     rx_kick = 1'b0;
     rx_wait = 0;
+    rx_overran = 1'b0;
     rx_busy[PORT] = 1'b0;
+    pme_turn_offs[PORT] = 0;
+    pme_acks_sent[PORT] = 0;
+    pme_last_ack[PORT] = -1;
     rx_credits_reset();
   end
 
@@ -297,8 +313,14 @@ module tb_link
       rx_fresh = 1'b1;
     end else if (state == LINK_IS_UP) begin
       if (!rx_busy[PORT] && rx_queue[PORT].size() != 0 && !rx_hold[PORT]) begin
-        if (rx_head_fits()) rx_start();
-        else if (rx_data_count > advertised(rx_vc, rx_hdr_kind + 1)) rx_refuse();
+        if (rx_head_fits()) begin
+          rx_overran = 1'b0;
+          rx_start();
+        end else if (rx_overrun[PORT] > 0) begin
+          rx_overrun[PORT]--;
+          rx_overran = 1'b1;
+          rx_start();
+        end else if (rx_data_count > advertised(rx_vc, rx_hdr_kind + 1)) rx_refuse();
       end
       // The first beat after a reset goes at once, to test that the switch takes it
       if (rx_busy[PORT] && !rx_fresh && !rx_kick && rx_wait > 0) rx_wait--;
@@ -359,12 +381,17 @@ module tb_link
         rx_cur.eop_cycle = cycle;
         cm_rx_tlp(PORT, rx_cur.dw, rx_cur.ndw, int'(rx_cur.nullify), rx_cur.sop_cycle, cycle);
         if (verbose) $display("[%0d] RX %0d %s sop %0d", cycle, PORT, tlp_text(rx_cur), rx_cur.sop_cycle);
-        if (rx_cur.nullify) begin
+        if (rx_cur.nullify || rx_overran) begin
+          // The switch drops a TLP that overran its credits and allocates nothing for it
           rx_consumed[rx_vc][rx_hdr_kind] -= 1;
           rx_consumed[rx_vc][rx_hdr_kind+1] -= rx_data_count;
         end else begin
           rx_good_credits[PORT][rx_vc][rx_hdr_kind] += 1;
           rx_good_credits[PORT][rx_vc][rx_hdr_kind+1] += rx_data_count;
+        end
+        if (is_msg(rx_cur) && msg_code_of(rx_cur) == MSG_PME_TO_ACK && !rx_cur.nullify) begin
+          pme_acks_sent[PORT]++;
+          pme_last_ack[PORT] = cycle;
         end
         rx_tlps[PORT]++;
         rx_bytes = 4 * rx_cur.ndw + FRAME_BYTES;
@@ -495,6 +522,10 @@ module tb_link
       if (PORT == 0 && class_of(tx_cur) == CLASS_CPL && req_id_of(tx_cur) == ROOT_ID) begin
         root_cpl_seen[tag_of(tx_cur)]++;
       end
+      if (PORT != 0 && is_msg(tx_cur) && msg_code_of(tx_cur) == MSG_PME_TURN_OFF) begin
+        pme_turn_offs[PORT]++;
+        if (pme_answer[PORT]) pme_due.push_back(cycle + longint'(rnd_range(PORT, 1, pme_answer_max[PORT])));
+      end
     end
     if (tx_log_enable) tx_log[PORT].push_back(tx_cur);
     if (verbose) $display("[%0d] TX %0d %s sop %0d", cycle, PORT, tlp_text(tx_cur), tx_cur.sop_cycle);
@@ -617,6 +648,7 @@ module tb_link
   // One process an edge keeps the draws of each random stream in a fixed order.
   always @(negedge clk) begin
     link_step();
+    pme_send_due();
     if (started) rx_drive();
     tx_drive_ready();
     tx_drive_limits();

@@ -41,6 +41,9 @@ package tb_pkg;
   localparam int MSG_ERR_COR = 'h30;
   localparam int MSG_SLOT_POWER = 'h50;
   localparam int MSG_INTA = 'h20;
+  localparam int MSG_DEASSERT_INTA = 'h24;
+  localparam int MSG_ERR_NONFATAL = 'h31;
+  localparam int MSG_ERR_FATAL = 'h33;
 
   localparam int CPL_SC = 0;
   localparam int CPL_UR = 1;
@@ -154,6 +157,9 @@ package tb_pkg;
   bit l1_accept[NUM_PORTS];
   bit link_recovery[NUM_PORTS];  // the partner holds the link in Recovery
   bit rx_hold[NUM_PORTS];  // no TLP starts; on release the next one goes at once
+  int rx_overrun[NUM_PORTS];  // TLPs the partner sends without the credit they need
+  bit pme_answer[NUM_PORTS];  // the partner answers PME_Turn_Off with PME_TO_Ack
+  int pme_answer_max[NUM_PORTS];  // after 1 to this many cycles
 
   // LINK PARTNER STATE AND STATISTICS
   tlp_t rx_queue[NUM_PORTS][$];
@@ -169,6 +175,9 @@ package tb_pkg;
   longint tx_nullified[NUM_PORTS];
   longint tx_link_bytes[NUM_PORTS];
   longint tx_first_sop[NUM_PORTS];  // cycle of the latest TLP's first beat offered
+  longint pme_turn_offs[NUM_PORTS];  // PME_Turn_Off received by the partner
+  longint pme_acks_sent[NUM_PORTS];  // PME_TO_Ack sent by the partner
+  longint pme_last_ack[NUM_PORTS];  // eop cycle of the latest of them
   bit tx_busy[NUM_PORTS];
   bit tx_log_enable;
   tlp_t tx_log[NUM_PORTS][$];
@@ -203,6 +212,9 @@ package tb_pkg;
       l1_accept[port] = 1'b1;
       link_recovery[port] = 1'b0;
       rx_hold[port] = 1'b0;
+      rx_overrun[port] = 0;
+      pme_answer[port] = 1'b0;
+      pme_answer_max[port] = 1;
       for (int vc = 0; vc < NUM_VC; vc++) begin
         partner_credit[port][vc][FC_PH]   = 64;
         partner_credit[port][vc][FC_PD]   = 1024;
