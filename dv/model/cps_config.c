@@ -23,6 +23,7 @@ static uint32_t def_reset[CM_MAX_PORTS][CM_FUNC_DW];
 
 /* FEP and header log ownership, for the order of overlapping errors */
 static cm_cycle_t fep_lo[CM_MAX_PORTS], fep_hi[CM_MAX_PORTS];
+static int fep_doubt[CM_MAX_PORTS]; /* the log may hold another header than the model's */
 
 static void field(int fn, int off, int lo, int hi, const char *type, uint32_t reset) {
   uint32_t mask = (hi == 31 ? 0xffffffffu : ((1u << (hi + 1)) - 1u)) & ~((1u << lo) - 1u);
@@ -163,6 +164,7 @@ void cm_cfg_reset(int hot) {
       cm.reg[fn][dw] = (cm.reg[fn][dw] & keep) | (def_reset[fn][dw] & ~keep);
     }
     fep_lo[fn] = fep_hi[fn] = -1;
+    fep_doubt[fn] = 0;
   }
   cm.capture_id = 0;
   cm.njournal = 0;
@@ -406,6 +408,8 @@ void cm_cfg_record_error(int fn, int bit, const uint32_t *hdr, cm_cycle_t lo, cm
   int advisory = bit == UE_POISONED && !((severity >> bit) & 1);
   int fep = (int)(r[0x118 >> 2] & 0x1f);
   int fep_valid = (r[0x104 >> 2] >> fep) & 1;
+  int doubtful = write_id == -1;
+  int log_key = register_key(fn, 0x11c);
 
   message_cause(fn, bit, lo, hi, write_id != -1);
 
@@ -433,22 +437,30 @@ void cm_cfg_record_error(int fn, int bit, const uint32_t *hdr, cm_cycle_t lo, cm
       log[1] = hdr[1];
       log[2] = hdr[2];
       log[3] = hdr4 ? hdr[3] : 0;
+      /* An error that may not have happened leaves the log open until a certain one
+       * replaces it, because clearing its status bit does not undo the log. */
+      if (!doubtful) cm_journal_close(log_key, lo);
       for (int i = 0; i < 4; i++) {
         uint32_t old = r[(0x11c >> 2) + i];
         r[(0x11c >> 2) + i] = log[i];
-        journal_add(fn, 0x11c + 4 * i, old ^ log[i], log[i], lo, hi, write_id);
+        if (doubtful) journal_add(fn, 0x11c + 4 * i, 0xffffffffu, log[i], lo, CM_INF, log_key);
+        else journal_add(fn, 0x11c + 4 * i, old ^ log[i], log[i], lo, hi, write_id);
       }
       {
         uint32_t old = r[0x118 >> 2];
         r[0x118 >> 2] = (uint32_t)bit;
-        journal_add(fn, 0x118, old ^ (uint32_t)bit, (uint32_t)bit, lo, hi, write_id);
+        if (doubtful) journal_add(fn, 0x118, 0x1fu, (uint32_t)bit, lo, CM_INF, log_key);
+        else journal_add(fn, 0x118, old ^ (uint32_t)bit, (uint32_t)bit, lo, hi, write_id);
       }
       fep_lo[fn] = lo;
       fep_hi[fn] = hi;
+      fep_doubt[fn] = doubtful;
     } else if (fep_hi[fn] >= lo) {
-      /* The error that holds the log may have come second, so the log is open until cleared. */
+      /* The error that holds the log may have come second, so the log is open until cleared,
+       * or until a certain error replaces it when either of the two may not have happened. */
+      int key = doubtful || fep_doubt[fn] ? log_key : register_key(fn, 0x104);
       for (int off = 0x118; off <= 0x128; off += 4)
-        journal_add(fn, off, off == 0x118 ? 0x1fu : 0xffffffffu, 0, lo, CM_INF, register_key(fn, 0x104));
+        journal_add(fn, off, off == 0x118 ? 0x1fu : 0xffffffffu, 0, lo, CM_INF, key);
     }
   }
 }

@@ -339,7 +339,8 @@ static cm_exp_t *forward_record(int port, uint64_t seq, int vc, const cps_tlp_t 
   return exp;
 }
 
-static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop) {
+static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, int overrun, cm_cycle_t sop,
+                       cm_cycle_t eop) {
   cps_tlp_t tlp;
   int decoded, nv, vidx[CM_MAX_OPT], vc, overflow, error_uncertain = 0;
   plan_t plans[CM_MAX_OPT], *plan;
@@ -388,6 +389,10 @@ static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, cm_
 
   /* credits */
   overflow = cm_credit_receive(port, vc, &tlp, sop, eop, &credit_uid);
+  if (overrun) {
+    overflow = 1;
+    cm_credit_settle(port, credit_uid, 1, -1);
+  }
   if (overflow == 1) {
     cm_cfg_record_error(port, UE_OVERFLOW, hdr, sop, eop + CM_ERR_LATENCY, 0);
     return;
@@ -503,11 +508,17 @@ void cm_model_rx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_
   held->port = port;
   held->ndw = ndw;
   held->nullified = nullified;
+  held->overrun = cm.overrun_next[port];
+  cm.overrun_next[port] = 0;
   held->sop = sop;
   held->eop = eop;
   held->dw = (uint32_t *)malloc((size_t)ndw * 4);
   memcpy(held->dw, dw, (size_t)ndw * 4);
   cm_rx_release(cm.now - CM_APB_FLUX);
+}
+
+void cm_model_rx_overrun(int port) {
+  if (port >= 0 && port < cm.nports) cm.overrun_next[port] = 1;
 }
 
 /* port_only >= 0 releases that port's TLPs alone, and keeps the order of the rest */
@@ -524,7 +535,7 @@ static void rx_release(cm_cycle_t sop_below, int port_only) {
       if (port_only < 0) sop_below = -CM_INF;
       continue;
     }
-    rx_process(held.port, held.dw, held.ndw, held.nullified, held.sop, held.eop);
+    rx_process(held.port, held.dw, held.ndw, held.nullified, held.overrun, held.sop, held.eop);
     free(held.dw);
   }
   cm.nheld = kept;
@@ -540,7 +551,7 @@ static int rx_release_one(cm_cycle_t sop_below) {
     if (held.sop >= sop_below) continue;
     memmove(cm.held + i, cm.held + i + 1, (size_t)(cm.nheld - i - 1) * sizeof(cm_rx_held_t));
     cm.nheld--;
-    rx_process(held.port, held.dw, held.ndw, held.nullified, held.sop, held.eop);
+    rx_process(held.port, held.dw, held.ndw, held.nullified, held.overrun, held.sop, held.eop);
     free(held.dw);
     return 1;
   }

@@ -31,6 +31,9 @@ int cm_apb_read(int addr, int data_seen, long long cycle);
 void cm_rx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, long long sop_cycle,
                long long eop_cycle);
 int cm_tx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, long long sop_cycle, long long eop_cycle);
+/* The next TLP that port completes was sent past the switch's CREDITS_ALLOCATED,
+ * which only the pins show. */
+void cm_rx_overrun(int port);
 
 /* END OF TEST */
 int cm_outstanding(int port);

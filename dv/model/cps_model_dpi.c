@@ -75,6 +75,8 @@ void cm_rx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, lon
   free(words);
 }
 
+void cm_rx_overrun(int port) { cm_model_rx_overrun(port); }
+
 int cm_tx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, long long sop_cycle, long long eop_cycle) {
   uint32_t *words = load(dw, ndw);
   int result = cm_model_tx(port, words, ndw, nullified, sop_cycle, eop_cycle);

@@ -110,6 +110,7 @@ typedef struct {
 /* received TLPs held until no later APB write can change their route */
 typedef struct {
   int port, ndw, nullified;
+  int overrun; /* sent past the switch's credits, so surely a Receiver Overflow */
   uint32_t *dw;
   cm_cycle_t sop, eop;
 } cm_rx_held_t;
@@ -181,6 +182,7 @@ typedef struct {
   cm_null_held_t null_held[64];
   int nnull_held;
   uint64_t src_seq[CM_MAX_PORTS + 1];
+  int overrun_next[CM_MAX_PORTS];
 
   /* credits */
   cm_credit_port_t credit[CM_MAX_PORTS];
@@ -202,6 +204,7 @@ void cm_model_hot_reset(cm_cycle_t cycle);
 void cm_model_port_down(int port, cm_cycle_t cycle);
 void cm_model_port_up(int port, cm_cycle_t cycle);
 void cm_model_rx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop);
+void cm_model_rx_overrun(int port);
 int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop);
 int cm_model_outstanding(int port);
 int cm_model_final_check(void);

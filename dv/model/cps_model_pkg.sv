@@ -39,6 +39,7 @@ package cps_model_pkg;
     input longint sop_cycle,
     input longint eop_cycle
   );
+  import "DPI-C" function void cm_rx_overrun(input int port);
   import "DPI-C" function int cm_tx_tlp(
     input int port,
     input int dw[],

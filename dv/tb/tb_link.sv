@@ -379,6 +379,7 @@ module tb_link
       rx_wait = rx_cur.beat_gap;
       if (rx_eop) begin
         rx_cur.eop_cycle = cycle;
+        if (rx_overran && !rx_cur.nullify) cm_rx_overrun(PORT);
         cm_rx_tlp(PORT, rx_cur.dw, rx_cur.ndw, int'(rx_cur.nullify), rx_cur.sop_cycle, cycle);
         if (verbose) $display("[%0d] RX %0d %s sop %0d", cycle, PORT, tlp_text(rx_cur), rx_cur.sop_cycle);
         if (rx_cur.nullify || rx_overran) begin
