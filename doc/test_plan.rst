@@ -265,6 +265,72 @@ order_ido_summary   two posted TLPs with different requester IDs, then an
                     second, while the egress has no posted credit
 =================== ========================================================
 
+Error, message and interrupt tests
+----------------------------------
+
+The switch chooses when its own messages leave, so the model does not
+predict them one by one. It keeps the causes instead: each error that a
+function records while the enables allow a message, the collapsed state of
+each upstream INTx wire over time, and each PME_Turn_Off wait that has ended.
+A message that leaves at port 0 is then checked as follows.
+
+- Its header is exact: 4 dwords, no data, TC0, attributes 0, tag 0, bytes 8
+  to 15 zero, the routing of its kind and the requester ID of its function.
+- An error message needs an error of its kind and function recorded before
+  its first beat and not taken by an earlier message. A burst may send one
+  message, and every error must be followed by a message of its kind and
+  function by the end of the test.
+- The INTx messages of one upstream wire alternate, starting with
+  Assert_INTx. Each needs the collapsed wire to have held its new state since
+  the cause of the previous one, and the last one sent must match the wire at
+  the end of the test.
+- A PME_TO_Ack needs a wait that ended before its first beat, and each ended
+  wait needs exactly one.
+
+Errors recorded while an enable, mask or severity bit that decides the
+message is being written may go either way, and an Assert_INTx received by a
+port that may not yet be reported up may be dropped. The tests keep register
+writes away from errors, and send to each downstream port first so that the
+model sees it reported up. A message still owed counts as a TLP outstanding
+at port 0, so the drain waits for it.
+
+The model cannot see when the switch frees a received TLP's space, so it
+cannot tell on its own which TLP overflowed the credits. The link partner
+that sends a TLP past the switch's CREDITS_ALLOCATED tells the model so, and
+that TLP is then a certain Receiver Overflow.
+
+================ ==========================================================
+test             stimulus
+================ ==========================================================
+aer_log          Malformed TLP, Unsupported Request, Unexpected Completion,
+                 Receiver Overflow (one write sent past the VC1 header
+                 credit while the writes ahead of it wait for an egress
+                 with no VC1 credit) and Poisoned TLP Received, advisory and
+                 with its severity set, on functions 0 to ``N-1``; a second
+                 error while the First Error Pointer is valid, its status
+                 bit cleared and a new header logged, a masked error, the
+                 correctable status and mask, Device Status and Detected
+                 Parity Error; every AER field read after a hot reset and
+                 after a core reset
+err_msg          errors with each Device Control enable, SERR# Enable and
+                 URRE alone, a UR with its severity set, masked errors,
+                 errors of functions 1 and 2 with function 0's bridge
+                 control and command SERR# enables clear and set, bursts of
+                 12 and of 3 spaced errors, and ERR_COR, ERR_NONFATAL and
+                 ERR_FATAL received on a downstream port under six
+                 combinations of the SERR# enables of both bridges
+intx             each virtual wire of each downstream port asserted and
+                 deasserted (the swizzle), two ports on one upstream wire, a
+                 link that goes down with wires asserted, INTx received on
+                 port 0, 60 random changes with pulses, and wires left
+                 asserted at the end
+pme_gather       PME_Turn_Off with every partner answering after 1 to 400
+                 cycles, with a port down, with a silent port whose link
+                 then goes down, with no downstream port up, a second
+                 PME_Turn_Off while the switch waits, and PME_TO_Ack sent
+                 while the switch does not wait and twice by one port
+================ ==========================================================
+
 Unit tests
 ----------
 
@@ -351,8 +417,6 @@ it needs lands.
   partner's limits are neither leaked nor overrun. The test needs the
   register file's instance and word layout, which the microarchitecture
   notes do not give yet.
-- Every AER error with its header log; error messages; INTx collapse;
-  PME_Turn_Off and PME_TO_Ack.
 - L1 refused because the look-ahead's horizon lies within the L1 window.
 - A slow ingress cutting through to an egress whose buffer holds exactly
   the stream's remaining beats, with a protected slot just after the guard

@@ -1894,6 +1894,7 @@ module tb_tests
 `include "tb_tests_sched.svh"
 `include "tb_tests_power.svh"
 `include "tb_tests_flush.svh"
+`include "tb_tests_msg.svh"
 
   // Link partner credits are taken at link up, so they are set before the bring-up
   function automatic void setup_test();
@@ -1928,6 +1929,7 @@ module tb_tests
       default: ;
     endcase
     setup_flush_test();
+    setup_msg_test();
   endfunction
 
   task automatic run_test();
@@ -1970,6 +1972,10 @@ module tb_tests
       "order_bcast_skip": test_order_bcast_skip();
       "order_bcast_lag": test_order_bcast_lag();
       "order_ido_summary": test_order_ido_summary();
+      "aer_log": test_aer_log();
+      "err_msg": test_err_msg();
+      "intx": test_intx();
+      "pme_gather": test_pme_gather();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
