@@ -317,7 +317,7 @@ err_msg          errors with each Device Control enable, SERR# Enable and
                  errors of functions 1 and 2 with function 0's bridge
                  control and command SERR# enables clear and set, bursts of
                  12 and of 3 spaced errors, and ERR_COR, ERR_NONFATAL and
-                 ERR_FATAL received on a downstream port under six
+                 ERR_FATAL received on a downstream port under eight
                  combinations of the SERR# enables of both bridges
 intx             each virtual wire of each downstream port asserted and
                  deasserted (the swizzle), two ports on one upstream wire, a

@@ -11,8 +11,6 @@
   localparam int REG_SAFETY_STATUS = 'h150;
 
   localparam int UE_POISONED = 'h0000_1000;
-  localparam int UE_UNEXPECTED = 'h0001_0000;
-  localparam int UE_OVERFLOW = 'h0002_0000;
   localparam int UE_MALFORMED = 'h0004_0000;
   localparam int UE_UR = 'h0010_0000;
   localparam int CE_ADVISORY = 'h0000_2000;
@@ -26,7 +24,7 @@
 
   // ERROR CAUSES
   // Each builds a TLP that the receiving port's function records as one error.
-  int msg_tag = 0;
+  int msg_tag;  // an initializer here would move the seed that the test draws
 
   function automatic int next_msg_tag();
     msg_tag = (msg_tag + 1) % CFG_TAG_FIRST;
@@ -243,6 +241,7 @@
     read_aer(last);
 
     note_phase("errors from the upstream port in function 0");
+    apb_write(reg_address(0, REG_UE_STATUS), 'hffff_ffff);
     send(0, ur_tlp(0));
     send(0, unexpected_tlp(0));
     send(0, malformed_tlp(0));
@@ -347,11 +346,11 @@
              message_count(MSG_ERR_NONFATAL, function_id(1)), message_count(MSG_ERR_FATAL, function_id(2)));
 
     note_phase("received error messages");
-    for (int step = 0; step < 6; step++) begin
-      bit [3:0] steps[6];
+    for (int step = 0; step < 8; step++) begin
+      bit [3:0] steps[8];
       bit [3:0] enables;
       // function 0 command, port command, function 0 bridge control, port bridge control
-      steps = '{4'b0000, 4'b0010, 4'b1010, 4'b1110, 4'b1111, 4'b1011};
+      steps = '{4'b0000, 4'b0010, 4'b0001, 4'b0011, 4'b0111, 4'b1011, 4'b1110, 4'b1111};
       enables = steps[step];
       error_enables(0, 0, enables[3], enables[1]);
       error_enables(last, 0, enables[2], enables[0]);
