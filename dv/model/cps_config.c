@@ -23,6 +23,7 @@ static uint32_t def_reset[CM_MAX_PORTS][CM_FUNC_DW];
 
 /* FEP and header log ownership, for the order of overlapping errors */
 static cm_cycle_t fep_lo[CM_MAX_PORTS], fep_hi[CM_MAX_PORTS];
+static int fep_doubt[CM_MAX_PORTS]; /* the log may hold another header than the model's */
 
 static void field(int fn, int off, int lo, int hi, const char *type, uint32_t reset) {
   uint32_t mask = (hi == 31 ? 0xffffffffu : ((1u << (hi + 1)) - 1u)) & ~((1u << lo) - 1u);
@@ -167,6 +168,7 @@ void cm_cfg_reset(int hot) {
       cm.reg[fn][dw] = (cm.reg[fn][dw] & keep) | (def_reset[fn][dw] & ~keep);
     }
     fep_lo[fn] = fep_hi[fn] = -1;
+    fep_doubt[fn] = 0;
   }
   cm.capture_id = 0;
   cm.njournal = 0;
@@ -203,6 +205,7 @@ int cm_cfg_routing_offset(int fn, int off) {
     case 0x028:
     case 0x02c:
     case 0x030:
+    case 0x03c:
     case 0x044:
     case 0x058: return 1;
     case 0x148:
@@ -350,6 +353,8 @@ void cm_cfg_route_regs(cm_route_regs_t *regs) {
     b->pref_base = (uint64_t)r[0x028 >> 2] << 32 | (uint64_t)((pref >> 4) & 0xfff) << 20;
     b->pref_limit = (uint64_t)r[0x02c >> 2] << 32 | (uint64_t)((pref >> 20) & 0xfff) << 20 | 0xfffff;
     b->d3hot = (r[0x044 >> 2] & 3u) == 3;
+    b->serr = (command >> 8) & 1;
+    b->bridge_serr = (r[0x03c >> 2] >> 17) & 1;
     b->mps_bytes = 128 << (mps > 2 ? 2 : mps);
   }
   regs->tc_vc1 = cm.reg[0][0x148 >> 2] & 0xff;
@@ -391,12 +396,46 @@ void cm_cfg_event_open(int fn, int off, uint32_t mask, cm_cycle_t lo, cm_cycle_t
   journal_add(fn, off, mask, cm.reg[fn][off >> 2], lo, hi, write_id);
 }
 
+/* ERROR MESSAGES
+ * The enables are taken as they stand when the error is recorded. A change
+ * of one of them near that time leaves the message optional. */
+static void message_cause(int fn, int bit, cm_cycle_t lo, cm_cycle_t hi, int certain) {
+  const uint32_t *r = cm.reg[fn], *up = cm.reg[0];
+  int severe = (r[0x10c >> 2] >> bit) & 1;
+  int masked = (r[0x108 >> 2] >> bit) & 1;
+  uint32_t control = r[0x058 >> 2], command = r[0x004 >> 2];
+  int kind = bit == UE_POISONED && !severe ? CM_MSG_COR : severe ? CM_MSG_FATAL : CM_MSG_NONFATAL;
+  int allowed, open = 0;
+  cm_cycle_t from = lo - CM_APB_FLUX;
+
+  if (kind == CM_MSG_COR) allowed = !((r[0x114 >> 2] >> 13) & 1) && (control & 1u);
+  else if (kind == CM_MSG_NONFATAL) allowed = !masked && (((control >> 1) & 1u) || ((command >> 8) & 1u));
+  else allowed = !masked && (((control >> 2) & 1u) || ((command >> 8) & 1u));
+  if (bit == UE_UR && !severe) allowed = allowed && ((control >> 3) & 1u);
+  if (fn > 0) allowed = allowed && ((up[0x03c >> 2] >> 17) & 1u) && (kind == CM_MSG_COR || ((up[0x004 >> 2] >> 8) & 1u));
+
+  open |= (cm_cfg_uncertain(fn, 0x058, from, hi, 0) & 0xfu) != 0;
+  open |= (cm_cfg_uncertain(fn, 0x004, from, hi, 0) & 0x100u) != 0;
+  open |= (cm_cfg_uncertain(fn, 0x108, from, hi, 0) >> bit) & 1u;
+  open |= (cm_cfg_uncertain(fn, 0x10c, from, hi, 0) >> bit) & 1u;
+  open |= (cm_cfg_uncertain(fn, 0x114, from, hi, 0) >> 13) & 1u;
+  if (fn > 0) {
+    open |= (cm_cfg_uncertain(0, 0x03c, from, hi, 0) >> 17) & 1u;
+    open |= (cm_cfg_uncertain(0, 0x004, from, hi, 0) >> 8) & 1u;
+  }
+  if (allowed || open) cm_msg_error_cause(cm_cfg_function_id(fn), kind, lo, certain && allowed && !open);
+}
+
 void cm_cfg_record_error(int fn, int bit, const uint32_t *hdr, cm_cycle_t lo, cm_cycle_t hi, int write_id) {
   uint32_t *r = cm.reg[fn];
   uint32_t mask = r[0x108 >> 2], severity = r[0x10c >> 2];
   int advisory = bit == UE_POISONED && !((severity >> bit) & 1);
   int fep = (int)(r[0x118 >> 2] & 0x1f);
   int fep_valid = (r[0x104 >> 2] >> fep) & 1;
+  int doubtful = write_id == -1;
+  int log_key = register_key(fn, 0x11c);
+
+  message_cause(fn, bit, lo, hi, write_id != -1);
 
   /* write_id -1: the outcome itself is uncertain, so the bits stay open until software clears them */
   if (write_id == -1) write_id = register_key(fn, 0x104);
@@ -422,22 +461,30 @@ void cm_cfg_record_error(int fn, int bit, const uint32_t *hdr, cm_cycle_t lo, cm
       log[1] = hdr[1];
       log[2] = hdr[2];
       log[3] = hdr4 ? hdr[3] : 0;
+      /* An error that may not have happened leaves the log open until a certain one
+       * replaces it, because clearing its status bit does not undo the log. */
+      if (!doubtful) cm_journal_close(log_key, lo);
       for (int i = 0; i < 4; i++) {
         uint32_t old = r[(0x11c >> 2) + i];
         r[(0x11c >> 2) + i] = log[i];
-        journal_add(fn, 0x11c + 4 * i, old ^ log[i], log[i], lo, hi, write_id);
+        if (doubtful) journal_add(fn, 0x11c + 4 * i, 0xffffffffu, log[i], lo, CM_INF, log_key);
+        else journal_add(fn, 0x11c + 4 * i, old ^ log[i], log[i], lo, hi, write_id);
       }
       {
         uint32_t old = r[0x118 >> 2];
         r[0x118 >> 2] = (uint32_t)bit;
-        journal_add(fn, 0x118, old ^ (uint32_t)bit, (uint32_t)bit, lo, hi, write_id);
+        if (doubtful) journal_add(fn, 0x118, 0x1fu, (uint32_t)bit, lo, CM_INF, log_key);
+        else journal_add(fn, 0x118, old ^ (uint32_t)bit, (uint32_t)bit, lo, hi, write_id);
       }
       fep_lo[fn] = lo;
       fep_hi[fn] = hi;
+      fep_doubt[fn] = doubtful;
     } else if (fep_hi[fn] >= lo) {
-      /* The error that holds the log may have come second, so the log is open until cleared. */
+      /* The error that holds the log may have come second, so the log is open until cleared,
+       * or until a certain error replaces it when either of the two may not have happened. */
+      int key = doubtful || fep_doubt[fn] ? log_key : register_key(fn, 0x104);
       for (int off = 0x118; off <= 0x128; off += 4)
-        journal_add(fn, off, off == 0x118 ? 0x1fu : 0xffffffffu, 0, lo, CM_INF, register_key(fn, 0x104));
+        journal_add(fn, off, off == 0x118 ? 0x1fu : 0xffffffffu, 0, lo, CM_INF, key);
     }
   }
 }

@@ -72,6 +72,7 @@ int cm_model_init(int small_build, int seed) {
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
   cm_sched_init(cm.nports, cm.small);
   cm_err_reset(0);
+  cm_msg_core_reset(0);
   return 0;
 }
 
@@ -86,6 +87,7 @@ void cm_model_core_reset(void) {
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
   cm_sched_reset();
   cm_err_reset(0);
+  cm_msg_core_reset(cm.now);
   note_reset_event(cm.now);
 }
 
@@ -99,6 +101,7 @@ void cm_model_hot_reset(cm_cycle_t cycle) {
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
   cm_sched_reset();
   cm_err_reset(1);
+  cm_msg_core_reset(cycle);
   note_reset_event(cycle);
 }
 
@@ -341,7 +344,8 @@ static cm_exp_t *forward_record(int port, uint64_t seq, int vc, const cps_tlp_t 
 
 static int rx_either; /* the TLP may be discarded by a containment */
 
-static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop) {
+static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, int overrun, cm_cycle_t sop,
+                     cm_cycle_t eop) {
   cps_tlp_t tlp;
   int decoded, nv, vidx[CM_MAX_OPT], vc, overflow, error_uncertain = 0;
   plan_t plans[CM_MAX_OPT], *plan;
@@ -390,11 +394,18 @@ static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, cm_cy
 
   /* credits */
   overflow = cm_credit_receive(port, vc, &tlp, sop, eop, &credit_uid);
+  if (overrun) {
+    overflow = 1;
+    cm_credit_settle(port, credit_uid, 1, -1);
+  }
   if (overflow == 1) {
     cm_cfg_record_error(port, UE_OVERFLOW, hdr, sop, rx_either ? CM_INF : eop + CM_ERR_LATENCY, rx_either ? -1 : 0);
     return;
   }
   if (overflow == 2) cm_cfg_record_error(port, UE_OVERFLOW, hdr, sop, CM_INF, -1);
+
+  /* messages that act in the switch */
+  if (decoded && tlp.kind == CPS_KIND_MSG && plan->error_bit != UE_MALFORMED) cm_msg_rx(port, &tlp, latest, sop, eop);
 
   /* errors */
   if (plan->error_bit >= 0) {
@@ -497,7 +508,8 @@ static void rx_discard(int port, const uint32_t *dw, int ndw, int nullified, cm_
   cm_credit_settle(port, credit_uid, -1, 0);
 }
 
-static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop) {
+static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, int overrun, cm_cycle_t sop,
+                       cm_cycle_t eop) {
   uint64_t first_uid = cm.next_uid;
   int contained = cm_err_contained(port, sop);
 
@@ -506,7 +518,7 @@ static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, cm_
     return;
   }
   rx_either = contained == CM_CONTAIN_MAYBE;
-  rx_route(port, dw, ndw, nullified, sop, eop);
+  rx_route(port, dw, ndw, nullified, overrun, sop, eop);
   rx_either = 0;
   for (int i = 0; i < cm.nexp && contained == CM_CONTAIN_MAYBE; i++) {
     cm_exp_t *exp = cm_exp_at(i);
@@ -538,11 +550,17 @@ void cm_model_rx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_
   held->port = port;
   held->ndw = ndw;
   held->nullified = nullified;
+  held->overrun = cm.overrun_next[port];
+  cm.overrun_next[port] = 0;
   held->sop = sop;
   held->eop = eop;
   held->dw = (uint32_t *)malloc((size_t)ndw * 4);
   memcpy(held->dw, dw, (size_t)ndw * 4);
   cm_rx_release(cm.now - CM_APB_FLUX);
+}
+
+void cm_model_rx_overrun(int port) {
+  if (port >= 0 && port < cm.nports) cm.overrun_next[port] = 1;
 }
 
 /* port_only >= 0 releases that port's TLPs alone, and keeps the order of the rest */
@@ -559,7 +577,7 @@ static void rx_release(cm_cycle_t sop_below, int port_only) {
       if (port_only < 0) sop_below = -CM_INF;
       continue;
     }
-    rx_process(held.port, held.dw, held.ndw, held.nullified, held.sop, held.eop);
+    rx_process(held.port, held.dw, held.ndw, held.nullified, held.overrun, held.sop, held.eop);
     free(held.dw);
   }
   cm.nheld = kept;
@@ -575,7 +593,7 @@ static int rx_release_one(cm_cycle_t sop_below) {
     if (held.sop >= sop_below) continue;
     memmove(cm.held + i, cm.held + i + 1, (size_t)(cm.nheld - i - 1) * sizeof(cm_rx_held_t));
     cm.nheld--;
-    rx_process(held.port, held.dw, held.ndw, held.nullified, held.sop, held.eop);
+    rx_process(held.port, held.dw, held.ndw, held.nullified, held.overrun, held.sop, held.eop);
     free(held.dw);
     return 1;
   }
@@ -650,6 +668,14 @@ int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t
     result = cm_exp_match(port, dw, ndw, nullified, sop, eop, &exp, why, sizeof(why));
   }
   cm_err_tx(port, dw, ndw, nullified, eop);
+  if (result == 1 && !nullified && port == 0) {
+    int verdict = cm_msg_tx(dw, ndw, sop, why, sizeof(why));
+    if (verdict == 0) return 0;
+    if (verdict == 2) {
+      cm_error("cycle %lld: %s", eop, why);
+      return 1;
+    }
+  }
   source = result == 1 && nullified ? nullified_source(port, dw, ndw) : -2;
   if (result == 1 && nullified && ((port != 0 && cm.link_up[port]) || (source > 0 && cm.link_up[source])) &&
       cm.nnull_held < (int)(sizeof(cm.null_held) / sizeof(cm.null_held[0]))) {
@@ -785,6 +811,7 @@ void cm_model_port_down(int port, cm_cycle_t cycle) {
 
   /* TLPs from the port come first, TLPs to it are routed against the link going down */
   rx_release(CM_INF, port);
+  cm_msg_port_down(port, cycle);
   cm.link_up[port] = 0;
   cm.link_change[port] = cycle;
   cm_cfg_link_event(port, cycle);
@@ -833,13 +860,14 @@ int cm_model_damaged(int port, const uint32_t *dw, int ndw, const uint32_t *dama
 int cm_model_outstanding(int port) {
   if (port < 0 || port >= cm.nports) return 0;
   cm_rx_release(CM_INF);
-  return cm_exp_count(port);
+  return cm_exp_count(port) + (port == 0 ? cm_msg_outstanding() : 0);
 }
 
 int cm_model_final_check(void) {
   cm_rx_release(CM_INF);
   null_held_expire(1);
   cm_reads_settle(1);
+  cm_msg_final_check();
   for (int p = 0; p < cm.nports; p++) {
     int count = cm_exp_count(p);
     for (int i = 0; i < cm.nexp && count; i++) {

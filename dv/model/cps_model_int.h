@@ -32,6 +32,7 @@ typedef struct {
   uint64_t mem_base, mem_limit;
   uint64_t pref_base, pref_limit;
   int io_en, mem_en, bme, d3hot;
+  int serr, bridge_serr; /* SERR# Enable of the command register and of the bridge control */
   int mps_bytes;
 } cm_bridge_t;
 
@@ -109,6 +110,7 @@ typedef struct {
 /* received TLPs held until no later APB write can change their route */
 typedef struct {
   int port, ndw, nullified;
+  int overrun; /* sent past the switch's credits, so surely a Receiver Overflow */
   uint32_t *dw;
   cm_cycle_t sop, eop;
 } cm_rx_held_t;
@@ -180,6 +182,7 @@ typedef struct {
   cm_null_held_t null_held[64];
   int nnull_held;
   uint64_t src_seq[CM_MAX_PORTS + 1];
+  int overrun_next[CM_MAX_PORTS];
 
   /* credits */
   cm_credit_port_t credit[CM_MAX_PORTS];
@@ -201,6 +204,7 @@ void cm_model_hot_reset(cm_cycle_t cycle);
 void cm_model_port_down(int port, cm_cycle_t cycle);
 void cm_model_port_up(int port, cm_cycle_t cycle);
 void cm_model_rx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop);
+void cm_model_rx_overrun(int port);
 int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop);
 int cm_model_outstanding(int port);
 int cm_model_damaged(int port, const uint32_t *dw, int ndw, const uint32_t *damaged);
@@ -277,6 +281,17 @@ void cm_exp_remove(cm_exp_t *exp);
 void cm_exp_remove_alternatives(cm_exp_t *exp);
 int cm_exp_counted(const cm_exp_t *exp);
 int cm_exp_count(int port);
+
+/* cps_msg.c */
+enum { CM_MSG_COR = 0, CM_MSG_NONFATAL, CM_MSG_FATAL };
+void cm_msg_reset(cm_cycle_t cycle);
+void cm_msg_core_reset(cm_cycle_t cycle);
+void cm_msg_error_cause(uint32_t id, int kind, cm_cycle_t lo, int certain);
+void cm_msg_rx(int port, const cps_tlp_t *tlp, const cm_route_regs_t *regs, cm_cycle_t sop, cm_cycle_t eop);
+void cm_msg_port_down(int port, cm_cycle_t cycle);
+int cm_msg_tx(const uint32_t *dw, int ndw, cm_cycle_t sop, char *why, int size);
+int cm_msg_outstanding(void);
+void cm_msg_final_check(void);
 
 /* cps_credit.c */
 void cm_credit_reset(int port);

@@ -43,6 +43,7 @@ module tb_tests
   localparam int REG_VC1_ENABLE = 'h14c;
   localparam int MPS_512 = 'h40;
   localparam int BRIDGE_SBR = 'h0040_0000;
+  localparam int BRIDGE_SERR = 'h0002_0000;
   localparam int CFG_TAG_FIRST = 'hf0;  // tags of the testbench's own configuration requests
 
   localparam int MIX_RANDOM = 0;
@@ -816,6 +817,9 @@ module tb_tests
   task automatic test_smoke();
     plan_t list[$];
     tx_log_enable = 1'b1;
+
+    // ERR_COR from below passes both bridges only with their SERR# enables
+    for (int func = 0; func < NUM_PORTS; func++) cfg_write(func, CFG_BRIDGE_CONTROL, BRIDGE_SERR, 'h4);
     smoke_plan(list);
     run_plan(list);
 
@@ -2012,6 +2016,7 @@ module tb_tests
 `include "tb_tests_error.svh"
 `include "tb_tests_match.svh"
 `include "tb_tests_mut.svh"
+`include "tb_tests_msg.svh"
 
   // Link partner credits are taken at link up, so they are set before the bring-up
   function automatic void setup_test();
@@ -2053,6 +2058,7 @@ module tb_tests
     setup_flush_test();
     setup_match_test();
     setup_error_test();
+    setup_msg_test();
   endfunction
 
   task automatic run_test();
@@ -2106,6 +2112,10 @@ module tb_tests
       "par_ram": test_par_ram();
       "aer_internal": test_aer_internal();
       "cfg_strobes": test_cfg_strobes();
+      "aer_log": test_aer_log();
+      "err_msg": test_err_msg();
+      "intx": test_intx();
+      "pme_gather": test_pme_gather();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
