@@ -47,9 +47,9 @@ Order of accesses
 - An APB write and a configuration write from the link that meet on one
   register are served in either order. The register ends with the value of
   the one served last.
-- An APB write of a routing register (command, bus numbers, windows,
-  Max_Payload_Size, power state, the VC map and enables) is in force at every
-  port by the cycle in which its ``pready`` is high. For a configuration
+- An APB write of a routing register (command, bridge control, bus numbers,
+  windows, Max_Payload_Size, power state, the VC map and enables) is in force
+  at every port by the cycle in which its ``pready`` is high. For a configuration
   write, the switch sends the completion only after the new value is in force.
 - When the switch sets a status bit in the same cycle as a write clears it,
   the bit stays set.
@@ -332,8 +332,8 @@ ERR_FATAL        an error of severity 1, while its mask bit is 0 and Fatal
 - A message of function ``p`` (``p`` at least 1) passes the upstream bridge
   as one forwarded from its secondary side. It is sent only while function
   0 has SERR# Enable in its bridge control, and for ERR_NONFATAL and
-  ERR_FATAL also SERR# Enable in its command register. Otherwise it is
-  dropped.
+  ERR_FATAL also SERR# Enable in its command register. A pending message
+  of function ``p`` is dropped while they do not allow it.
 - Each function holds one pending message of each kind. An error recorded
   while a message of its kind is pending from that function adds no
   message, so a burst of errors may send a single message. A pending message
