@@ -1,9 +1,5 @@
 // Register byte-enable tests, included in tb_tests.
 
-  // REGISTER STROBES
-  localparam int REG_UE_MASK = 'h108;
-  localparam int REG_UE_SEVERITY = 'h10c;
-
   // Writes to the TC/VC map, one byte lane at a time, and to the AER mask and
   // severity of every function with full, partial and empty byte enables. Each
   // register is read back after every write, and the model checks the value.
