@@ -412,11 +412,18 @@ ord     ordering against a reference of the ordering table, with broadcasts
 xbar    grant and accept, back-pressure, parity actions with their counts
         and containments, injections at both crossbar hops, source reset, and
         the matching's throughput with the real arbiter and egress unit.
-        Every VC0 accept is checked against the rule that the stream's
-        unread beats are at most the egress's matched beats. After the
-        random run and a reset, every idle egress grants one stream at once
-        (round robin), and a stream is offered a second TLP while it reads
-        an eight-beat one
+        Every accept of a stream that waits for its egress (VC0, and VC1
+        in the large build) is checked against the matching rule. The
+        stream holds at most one earlier TLP, which has started and was
+        stored at its grant. The egress's matched beats cover the stream's
+        unread beats, unless the egress has nothing matched and its buffer
+        free and the stream has at most eight beats left. The egress has at
+        most eight beats more to pass than the stream has to read, unless
+        the stream has a candidate for no other egress. The testbench sees
+        both counts late, so each is bounded on the side that lets the rule
+        pass. After the random run and a reset, every idle egress grants
+        one stream at once (round robin), and a stream is offered a second
+        TLP while it reads an eight-beat one
 xbar_tx the crossbar with the egress units, finite partner credits, a link
         that goes down and faults on the last hop, with the egress units'
         reports, counts and containments

@@ -45,6 +45,7 @@ module tb;
     bit           accepted;
     bit           affected;      // its source was reset before it was delivered
     longint       accept_cycle;
+    bit           stored;        // whole in the ingress buffer at its grant, as the grant said
     int           egr_beats;     // beats sent before an abort at the egress, or -1 when sent whole
     bit           egr_aborted;   // ended with an abort beat at the egress
     bit           egr_ep;        // poisoned at the egress
@@ -707,14 +708,27 @@ module tb;
   endtask
 
   // ACCEPT RULE AND ROUND ROBIN
-  // A VC0 stream takes a grant only from an egress whose matched beats cover the beats the
-  // stream still has to read. The testbench sees both counts a register or two late, which
-  // makes its stream count lower and its egress count higher, so the check errs towards passing.
+  // The testbench sees the stream's beats at the buffer handshake, a cycle ahead of the crossbar,
+  // and the egress's beats at the egress interface, behind its mux. Its stream count is therefore
+  // lower and its egress count higher than the crossbar's, and EGRESS_LAG covers the beats
+  // between the mux and the egress interface where the rule needs an egress count as a bound.
+  localparam int STREAM_WAIT = 8;
+  localparam int EGRESS_LAG = 3;
+`ifdef CPS_BUILD_SMALL
+  localparam bit VC1_ANY_EGRESS = 1'b1;  // VC1 data credits for about one TLP of a class
+`else
+  localparam bit VC1_ANY_EGRESS = 1'b0;
+`endif
+
   bit          directed;  // the directed cases below drive the grants
   int unsigned directed_gnt[NUM_EGRESS];  // TLP to grant from the egress, or 0
   bit          directed_hold[NUM_EGRESS];  // grant it every other cycle until it is accepted
   logic [NUM_EGRESS-1:0] directed_given;  // egresses that gave their one-shot grant
+  logic [NUM_EGRESS-1:0] elig_seen[NUM_STREAMS];  // egresses with a candidate a cycle ago
+  int          stream_ended_left[NUM_STREAMS];  // beats of the TLP that ended in this cycle, from its last beat on
   longint      rule_checks;
+  longint      ahead_checks;  // accepts behind a TLP still being read
+  longint      free_checks;  // accepts that only the free egress allowed
   int          rr_rounds;
   int          wait_trials;
 
@@ -729,6 +743,17 @@ module tb;
     return left;
   endfunction
 
+  function automatic int stream_earlier(int stream);
+    int count;
+    count = 0;
+    for (int index = 0; index < stream_q[stream].size(); index++) begin
+      count += int'(tlps[stream_q[stream][index]].accept_cycle != cycle);
+    end
+    return count;
+  endfunction
+
+  // An egress that ends a TLP early with an abort beat keeps it matched until its stream has
+  // read the rest, so such a TLP counts whole while it is in its stream's queue
   function automatic int egress_beats_matched(int egress);
     int matched;
     matched = egress_busy[egress] ? tlps[egress_cur[egress]].beats - egress_idx[egress] : 0;
@@ -737,25 +762,109 @@ module tb;
         matched += tlps[egress_q[egress][index]].beats;
       end
     end
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      for (int index = 0; index < stream_q[stream].size(); index++) begin
+        int unsigned id;
+        id = stream_q[stream][index];
+        if (tlps[id].egress == egress && tlps[id].accept_cycle != cycle && !(egress_busy[egress] && egress_cur[egress] == id)
+            && !(id inside {egress_q[egress]})) begin
+          matched += tlps[id].beats;
+        end
+      end
+    end
     return matched;
   endfunction
 
-  // Runs after the accepts of the cycle are booked
-  task automatic accept_rule_step();
+  function automatic bit runs_whole(int unsigned id);
+    return tlps[id].fault == FAULT_NONE && tlps[id].abort_at < 0 && !tlps[id].affected && tlps[id].inject_hop < 0;
+  endfunction
+
+  // Beats the egress must still pass at least: its matched TLPs that no fault or reset cuts short,
+  // less those that may already be past its mux
+  function automatic int egress_beats_least(int egress);
+    int least;
+    least = -EGRESS_LAG;
+    if (egress_busy[egress] && runs_whole(egress_cur[egress])) begin
+      least += tlps[egress_cur[egress]].beats - egress_idx[egress];
+    end
+    for (int index = 0; index < egress_q[egress].size(); index++) begin
+      if (tlps[egress_q[egress][index]].accept_cycle != cycle && runs_whole(egress_q[egress][index])) begin
+        least += tlps[egress_q[egress][index]].beats;
+      end
+    end
+    return least;
+  endfunction
+
+  // Nothing matched and the whole buffer free, as far as the testbench can tell
+  function automatic bit egress_free(int egress);
+    bit buffer_free;
+    buffer_free = egress == LOCAL_PORT || int'(beat_room[egress]) == EGRESS_BUFFER_BEATS;
+    return egress_beats_least(egress) <= 0 && buffer_free;
+  endfunction
+
+  // One accept against the rule: at most one TLP ahead, and that one started and whole in the
+  // buffer at its grant; the egress's matched beats cover the stream's remaining beats unless the
+  // egress is free and the stream is near its end; the egress is near free unless the stream has
+  // no candidate for any other egress. The crossbar's count of the stream's beats may be one more
+  // than the testbench's, or all that its grant named of a TLP whose abort beat ends it in this
+  // cycle.
+  task automatic check_accept(int stream, int egress);
+    int left;
+    int matched;
+    int earlier;
+    int most_left;
+    bit short_left;
+    bit alone;
+    left       = stream_beats_left(stream);
+    matched    = egress_beats_matched(egress);
+    earlier    = stream_earlier(stream);
+    short_left = earlier == 1 && stream_idx[stream] > 0 && left <= STREAM_WAIT;
+    alone      = elig_seen[stream] == (NUM_EGRESS'(1) << egress);
+    rule_checks++;
+    if (earlier > 1) begin
+      fail($sformatf("stream %0d took egress %0d with %0d TLPs still to read", stream, egress, earlier));
+    end
+    if (earlier == 1) begin
+      ahead_checks++;
+      if (stream_idx[stream] == 0) begin
+        fail($sformatf("stream %0d took egress %0d behind a TLP it has not started", stream, egress));
+      end
+      if (!tlps[stream_q[stream][0]].stored) begin
+        fail($sformatf("stream %0d took egress %0d behind TLP %0d, which was not stored at its grant",
+                       stream, egress, stream_q[stream][0]));
+      end
+    end
+    if (left > matched) begin
+      free_checks++;
+      if (!(egress_free(egress) && short_left)) begin
+        fail($sformatf("stream %0d took egress %0d with %0d beats still to read and %0d beats matched there",
+                       stream, egress, left, matched));
+      end
+    end
+    most_left = (left + 1 > stream_ended_left[stream]) ? left + 1 : stream_ended_left[stream];
+    if (!alone && egress_beats_least(egress) > most_left + STREAM_WAIT) begin
+      fail($sformatf("stream %0d took egress %0d with at least %0d beats still to pass there and %0d beats to read",
+                     stream, egress, egress_beats_least(egress), left));
+    end
+  endtask
+
+  // Runs after the accepts of the cycle are booked and before a source reset empties the queues
+  task automatic check_accepts();
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
-      if (acc_valid[ingress][0]) begin
-        int stream;
-        int egress;
-        int left;
-        int matched;
-        stream  = ingress * NUM_VC;
-        egress  = int'(acc_egress[ingress][0]);
-        left    = stream_beats_left(stream);
-        matched = egress_beats_matched(egress);
-        rule_checks++;
-        if (left > matched) begin
-          fail($sformatf("stream %0d took egress %0d with %0d beats still to read and %0d beats matched there",
-                         stream, egress, left, matched));
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        if (acc_valid[ingress][vc] && !(vc == 1 && VC1_ANY_EGRESS)) begin
+          check_accept(ingress * NUM_VC + vc, int'(acc_egress[ingress][vc]));
+        end
+      end
+    end
+  endtask
+
+  task automatic accept_rule_step();
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        elig_seen[stream][egress] = 1'b0;
+        for (int cls = 0; cls < NUM_CLS; cls++) begin
+          elig_seen[stream][egress] |= cand_elig[stream/NUM_VC][egress][stream%NUM_VC][cls];
         end
       end
     end
@@ -775,6 +884,7 @@ module tb;
           gnt_cls[egress] <= tlps[id].desc.cls;
           gnt_dcrd[egress] <= tlps[id].desc.data_credits;
           gnt_beats[egress] <= tlps[id].desc.beats;
+          gnt_stored[egress] <= 1'b1;
           if (!directed_hold[egress]) begin
             directed_gnt[egress] = 0;
             given[egress] = 1'b1;
@@ -900,7 +1010,8 @@ module tb;
   endtask
 
   // A stream reading a TLP of eight beats is offered a second TLP by an idle egress, which has
-  // nothing matched, so the stream may take it only once the first TLP is read whole
+  // nothing matched and its whole buffer free, so the stream may take it once the first TLP has
+  // started
   task automatic accept_wait_case();
     for (int trial = 0; trial < NUM_EGRESS; trial++) begin
       int          stream;
@@ -950,8 +1061,8 @@ module tb;
     accept_wait_case();
     wait_idle();
     directed = 1'b0;
-    if (rule_checks == 0) begin
-      fail("no accept was checked against the accept rule");
+    if (rule_checks == 0 || ahead_checks == 0) begin
+      fail("no accept, or none behind a TLP, was checked against the accept rule");
     end
   endtask
 
@@ -1313,8 +1424,12 @@ module tb;
         end
       end
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        stream_ended_left[stream] = 0;
         if (strm_valid[stream] && strm_ready[stream]) begin
           if (strm_beat[stream].eop) begin
+            if (stream_q[stream].size() != 0) begin
+              stream_ended_left[stream] = tlps[stream_q[stream][0]].beats - stream_idx[stream];
+            end
             void'(stream_q[stream].pop_front());
             stream_idx[stream] = 0;
           end else begin
@@ -1352,6 +1467,7 @@ module tb;
               end
               tlps[id].accepted = 1'b1;
               tlps[id].accept_cycle = cycle;
+              tlps[id].stored = gnt_stored[egress];
               last_accept[stream][egress][cls] = cycle;
               stream_q[stream].push_back(id);
               egress_q[egress].push_back(id);
@@ -1359,6 +1475,9 @@ module tb;
             end
           end
         end
+      end
+      if (!tput) begin
+        check_accepts();
       end
 
       // Source resets
@@ -1792,6 +1911,12 @@ module tb;
     errors        = 0;
     directed      = 1'b0;
     rule_checks   = 0;
+    ahead_checks  = 0;
+    free_checks   = 0;
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      elig_seen[stream] = '0;
+      stream_ended_left[stream] = 0;
+    end
     rr_rounds     = 0;
     wait_trials   = 0;
     cycle         = 0;
@@ -1888,8 +2013,8 @@ module tb;
         "xbar: seed %0d, %0d cycles: %0d accepted, %0d delivered (%0d poisoned), %0d aborted (%0d by source reset), %0d declined, %0d reports, %0d sent on TX (%0d on VC1)",
         seed, cycle, accepted, delivered, poisoned, aborted, reset_ends, declined, reports, tx_tlps, vc1_tlps);
     if (!tput) begin
-      $display("xbar: %0d accepts checked against the accept rule, %0d round-robin rounds, %0d accept-wait trials",
-               rule_checks, rr_rounds, wait_trials);
+      $display("xbar: %0d accepts checked against the accept rule (%0d behind a TLP, %0d into a free egress), %0d round-robin rounds, %0d accept-wait trials",
+               rule_checks, ahead_checks, free_checks, rr_rounds, wait_trials);
     end
     if (errors != 0) begin
       $fatal(1, "xbar: FAILED with %0d errors", errors);
