@@ -702,9 +702,15 @@ module tb;
     return tx_data[port][31:0] == dword0;
   endfunction
 
+  // Stop a run that goes wrong every cycle before its log fills the disk
+  localparam int MAX_ERRORS = 1000;
+
   task automatic fail(string message);
     errors++;
     $display("ERROR: cycle %0d: %s", cycle, message);
+    if (errors >= MAX_ERRORS) begin
+      $fatal(1, "xbar: stopped after %0d errors", errors);
+    end
   endtask
 
   // ACCEPT RULE AND ROUND ROBIN
