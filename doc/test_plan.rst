@@ -532,9 +532,12 @@ design (``dv/mutants/prove.py``, with a miter under sby or with eqy), or a
 waiver with its reason in ``dv/mutants/waivers.tsv``. At most two rows may be
 waived, and ``make mutants`` refuses a third.
 
-The table has 30 rows, 15 of them in control logic. ``make mutants`` on
-today's tree kills 25 of them, and every killed row is in CI. The five that
-survive are dealt with as follows:
+The table has 30 rows, 15 of them in control logic. Every row still finds
+the line it was drawn on, so none has left the table, and the table gives
+each row's line in today's tree. ``make mutants`` on today's tree kills 22
+rows, and every killed row is in CI. Three survive. The tests of five fail
+on the unchanged tree, so those rows have no verdict, and two of them are
+waived:
 
 ====== ==================== ==================================================
 row    outcome              reason
@@ -545,16 +548,31 @@ D1_27  proved equivalent    miter of ``cps_buf_stream`` and its copy, small
 D2_03  proved equivalent    eqy on every single-port RAM of each build, as
                             the line serves only RAMs deeper than one macro
                             row, which neither build has
-D1_08  waived               the line only changes an elaboration check that
+D1_08  waived, no verdict   the line only changes an elaboration check that
                             both builds pass either way
-D1_30  waived               a reset value of the routing copy that no request
+D1_30  waived, no verdict   a reset value of the routing copy that no request
                             can read
+D1_07  no verdict           ``cfg_strobes`` fails on the unchanged tree
+D1_23  no verdict           ``random`` fails on the unchanged tree
+D2_01  no verdict           ``random`` fails on the unchanged tree
 ====== ==================== ==================================================
 
+The top-level tests of these rows (``cfg_strobes``, ``random`` and
+``routing``) fail unmutated because the testbench's reference model does not
+yet know that the switch keeps the ERR_COR of the random traffic while SERR#
+Enable is clear (see the README's known issues). D1_07, D1_23 and D2_01 are
+in CI, so ``make mutants`` fails until those tests pass again. We also ran D1_07,
+D1_23, D1_30 and D2_01 against the unit tests of their units
+(``cfg_func`` and ``pm``), and all four survive there.
+
 Rows D1_05 and D1_28 (crossbar stream) are killed by the accept checks of the
-crossbar unit test, and D1_07 and D1_21 (configuration) by ``cfg_strobes``.
-D1_25 sits on the 32-word register file, which only the large build uses, so
-it runs ``unit.buf`` in the large build.
+crossbar unit test, D1_05 by the round-robin case and D1_28 by the accept
+rule. D1_21 (AER severity) is killed by ``cfg_func``, which passes on the
+unchanged tree, so it runs that test instead of ``cfg_strobes``. D1_25 sits on
+the write mask of the 64-word register file. After the RAM wrappers grew, the
+nearest copy of its text was the 32-word file's mask, and the row was run
+there in the large build. It now names its drawn line again, is killed by
+``unit.buf`` in both builds, and runs in the small build like the other rows.
 
 Models
 ------

@@ -165,10 +165,13 @@ fail `make test`. The list below also holds what is not built or not run.
   of its traffic. With the forwarding rule disabled by hand, all of them
   but `routing` passed, and `routing` failed only on those INTx messages.
 - Mutants: the table has 30 rows after the second draw, and `make mutants`
-  kills 25 of them, all of which are in CI. Three survivors are proved
-  equivalent (`dv/mutants/prove.py`). Two are waived without a proof, one
-  because it changes only an elaboration check and one because it is a
-  reset value that no request can read (reasons in
+  kills 22 of them, all of which are in CI. Three survivors are proved
+  equivalent (`dv/mutants/prove.py`). Five rows have no verdict because
+  their top-level tests (`cfg_strobes`, `random`, `routing`) fail on the
+  unchanged tree for the ERR_COR reason above, and `cfg_strobes` fails for
+  it too. Three of them are in CI, so `make mutants` fails, and the other
+  two are waived, one because it changes only an elaboration check and one
+  because it is a reset value that no request can read (reasons in
   `dv/mutants/waivers.tsv`).
 - `header_flood` checks that header-only TLPs into a full buffer are neither
   lost nor reordered, but does not yet report how many one egress accepts on
