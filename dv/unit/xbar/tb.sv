@@ -735,6 +735,7 @@ module tb;
   longint      rule_checks;
   longint      ahead_checks;  // accepts behind a TLP still being read
   longint      free_checks;  // accepts that only the free egress allowed
+  longint      alone_checks;  // accepts far from free that only the missing other candidates allowed
   int          rr_rounds;
   int          wait_trials;
 
@@ -848,6 +849,9 @@ module tb;
       end
     end
     most_left = (left + 1 > stream_ended_left[stream]) ? left + 1 : stream_ended_left[stream];
+    if (alone && egress_beats_least(egress) > most_left + STREAM_WAIT) begin
+      alone_checks++;
+    end
     if (!alone && egress_beats_least(egress) > most_left + STREAM_WAIT) begin
       fail($sformatf("stream %0d took egress %0d with at least %0d beats still to pass there and %0d beats to read",
                      stream, egress, egress_beats_least(egress), left));
@@ -1563,13 +1567,14 @@ module tb;
         end
       end
 
-      // Candidates of the throughput test, masked for two cycles after a dispatch
+      // Candidates, masked for two cycles after a dispatch. Outside the throughput test they only
+      // tell the streams which egresses they have heads for.
       for (int stream = 0; stream < NUM_STREAMS; stream++) begin
         for (int egress = 0; egress < NUM_EGRESS; egress++) begin
           for (int cls = 0; cls < NUM_CLS; cls++) begin
             logic head;
             head = voq[stream][egress][cls].size() != 0 && cycle - last_accept[stream][egress][cls] >= 2;
-            cand_elig[stream/NUM_VC][egress][stream%NUM_VC][cls] <= tput && head;
+            cand_elig[stream/NUM_VC][egress][stream%NUM_VC][cls] <= head;
             if (head) begin
               cand_desc[stream/NUM_VC][egress][stream%NUM_VC][cls] <= tlps[voq[stream][egress][cls][0]].desc;
             end
@@ -1919,6 +1924,7 @@ module tb;
     rule_checks   = 0;
     ahead_checks  = 0;
     free_checks   = 0;
+    alone_checks  = 0;
     for (int stream = 0; stream < NUM_STREAMS; stream++) begin
       elig_seen[stream] = '0;
       stream_ended_left[stream] = 0;
@@ -2019,8 +2025,8 @@ module tb;
         "xbar: seed %0d, %0d cycles: %0d accepted, %0d delivered (%0d poisoned), %0d aborted (%0d by source reset), %0d declined, %0d reports, %0d sent on TX (%0d on VC1)",
         seed, cycle, accepted, delivered, poisoned, aborted, reset_ends, declined, reports, tx_tlps, vc1_tlps);
     if (!tput) begin
-      $display("xbar: %0d accepts checked against the accept rule (%0d behind a TLP, %0d into a free egress), %0d round-robin rounds, %0d accept-wait trials",
-               rule_checks, ahead_checks, free_checks, rr_rounds, wait_trials);
+      $display("xbar: %0d accepts checked against the accept rule (%0d behind a TLP, %0d into a free egress, %0d far from free with no other candidate), %0d round-robin rounds, %0d accept-wait trials",
+               rule_checks, ahead_checks, free_checks, alone_checks, rr_rounds, wait_trials);
     end
     if (errors != 0) begin
       $fatal(1, "xbar: FAILED with %0d errors", errors);
