@@ -1,13 +1,8 @@
 // AER logging, error message, INTx and PME_TO_Ack tests, included in tb_tests.
 
   // AER REGISTERS
-  localparam int REG_UE_STATUS = 'h104;
-  localparam int REG_UE_MASK = 'h108;
-  localparam int REG_UE_SEVERITY = 'h10c;
   localparam int REG_CE_STATUS = 'h110;
   localparam int REG_CE_MASK = 'h114;
-  localparam int REG_FIRST_ERROR = 'h118;
-  localparam int REG_HEADER_LOG = 'h11c;
   localparam int REG_SAFETY_STATUS = 'h150;
 
   localparam int UE_POISONED = 'h0000_1000;
