@@ -594,36 +594,24 @@ waived, and ``make mutants`` refuses a third.
 
 The table has 30 rows, 15 of them in control logic. Every row still finds
 the line it was drawn on, so none has left the table, and the table gives
-each row's line in today's tree. ``make mutants`` on today's tree kills 22
-rows, and every killed row is in CI. Three survive. The tests of five fail
-on the unchanged tree, so those rows have no verdict, and two of them are
-waived:
+each row's line in today's tree. ``make mutants`` on today's tree kills 25
+rows, and every killed row is in CI. Five survive. Three of them are proved
+equivalent and two are waived:
 
-====== ==================== ==================================================
-row    outcome              reason
-====== ==================== ==================================================
-D1_09  proved equivalent    miter of ``cps_rx`` and its copy, small build
-D1_27  proved equivalent    miter of ``cps_buf_stream`` and its copy, small
-                            build
-D2_03  proved equivalent    eqy on every single-port RAM of each build, as
-                            the line serves only RAMs deeper than one macro
-                            row, which neither build has
-D1_08  waived, no verdict   the line only changes an elaboration check that
-                            both builds pass either way
-D1_30  waived, no verdict   a reset value of the routing copy that no request
-                            can read
-D1_07  no verdict           ``cfg_strobes`` fails on the unchanged tree
-D1_23  no verdict           ``random`` fails on the unchanged tree
-D2_01  no verdict           ``random`` fails on the unchanged tree
-====== ==================== ==================================================
-
-The top-level tests of these rows (``cfg_strobes``, ``random`` and
-``routing``) fail unmutated because the testbench's reference model does not
-yet know that the switch keeps the ERR_COR of the random traffic while SERR#
-Enable is clear (see the README's known issues). D1_07, D1_23 and D2_01 are
-in CI, so ``make mutants`` fails until those tests pass again. We also ran D1_07,
-D1_23, D1_30 and D2_01 against the unit tests of their units
-(``cfg_func`` and ``pm``), and all four survive there.
+====== ================== ====================================================
+row    outcome            reason
+====== ================== ====================================================
+D1_09  proved equivalent  miter of ``cps_rx`` and its copy, small build
+D1_27  proved equivalent  miter of ``cps_buf_stream`` and its copy, small
+                          build
+D2_03  proved equivalent  eqy on every single-port RAM of each build, as the
+                          line serves only RAMs deeper than one macro row,
+                          which neither build has
+D1_08  waived             the line only changes an elaboration check that
+                          both builds pass either way
+D1_30  waived             a reset value of the routing copy that no request
+                          can read
+====== ================== ====================================================
 
 Rows D1_05 and D1_28 (crossbar stream) are killed by the accept checks of the
 crossbar unit test, D1_05 by the round-robin case and D1_28 by the accept

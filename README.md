@@ -41,7 +41,13 @@ transaction-layer interfaces of its ports and the data link layers.
   upstream port in L1 only after every downstream port, D3hot, clock gates on
   the receive units.
 - Lane and descriptor parity checked at the crossbar input and output and at
-  the egress, with EP patching and nullify.
+  the egress, with EP patching and nullify, containment of the ingress port
+  of a header error until the safety island releases it, parity error
+  counters per hop and a one-shot parity error injection at each hop.
+- The switch's own ERR_COR, ERR_NONFATAL and ERR_FATAL messages by the AER
+  reporting rules, error messages from below forwarded by the bridges'
+  SERR# enables, INTx collapsed to the upstream port, and PME_TO_Ack
+  gathered from the downstream ports after PME_Turn_Off.
 - APB4 access to every function's configuration space, AER subset with
   header log, vendor capabilities with the TC-to-VC map, the schedule and the
   power registers. The register header for software is `sw/cps_regs.h`.
@@ -83,36 +89,39 @@ from `make test BUILD=small` (seed 1).
 | figure | target | large | small | measured by |
 | --- | --- | --- | --- | --- |
 | latency, first header beat in to first beat out | at most 14 cycles | 12 cycles | 12 cycles | `make test` (test `latency`) |
-| throughput, lowest egress, destinations drawn per TLP | at least 90 % | 90.8 % | 88.6 % (missed) | `make test` (test `throughput`) |
-| throughput, lowest egress, destinations in a permutation | for information | 99.1 % | 99.4 % | `make test` (test `throughput`) |
+| throughput, lowest egress, destinations drawn per TLP | at least 90 % | 89.4 % (missed) | 84.5 % (missed) | `make test` (test `throughput`) |
+| throughput, lowest egress, destinations in a permutation | for information | 98.9 % | 99.2 % | `make test` (test `throughput`) |
+| header-only TLPs of one class taken by one egress | one a cycle | 1.000 a cycle | 1.000 a cycle | `make test` (test `header_flood`) |
 | VC1 jitter in protected slots while VC0 saturates every port | at most 8 cycles over 20,000 TLPs | 1 cycle over 20,008 TLPs | 1 cycle over 10,004 TLPs | `make test` (test `schedule`) |
 | idle ports reach L1 after the idle time, one port pair loaded | within 32 cycles | 7 cycles | 7 cycles | `make test` (test `power`) |
 | data-register enable cycles of idle slices in L1 | none | 0 | 0 | `make test` (test `power`) |
 
 The small build runs 10,000 VC1 TLPs in `schedule` to keep its run short.
-The throughput figure of the small build varies from seed to seed and
-between builds of the tree. On today's tree it was between 85.7 % and
-89.3 % over seeds 1 to 6.
+The throughput figures vary by a few points from seed to seed and between
+builds of the tree that shift the test's random draws. Before today's last
+merges the large build measured 90.1 % to 91.0 % at seed 11 and the small
+build 85.7 % to 89.3 % over seeds 1 to 6.
 
 Synthesis at the slow corner (1875 ps) misses the clock in both builds.
-The table gives `make synth` and `make synth-check` on today's RTL. The
-synthesis report times the netlist with ideal clocks and wires taken from
-fan-out, and its layout estimate adds wires, a clock tree and port buffers
-(see `tools/`). OpenSTA times the same netlist with ideal clocks. Before
-the registers added to the candidates, the grant pick, the guard, the VOQ,
-the cell free list and the power unit, the three setup figures were
--2166 ps, -1718 ps and -1408 ps (large) and -1348 ps, -924 ps and -792 ps
-(small).
+The synthesis report times the netlist with ideal clocks and wires taken
+from fan-out, and its layout estimate adds wires, a clock tree and port
+buffers (see `tools/`). OpenSTA times the same netlist with ideal clocks.
+The small figures are from today's RTL. The large ones are from the RTL
+after the timing changes but before the parity containment, the messages
+and the matching fixes were added, and the large build has not been
+synthesized since. Before the timing changes (registers on the candidates,
+the grant pick, the guard, the VOQ, the cell free list and the power unit)
+the three setup figures were -2166 ps, -1718 ps and -1408 ps (large) and
+-1348 ps, -924 ps and -792 ps (small).
 
 | figure | make target | large | small |
 | --- | --- | --- | --- |
-| worst setup slack, synthesis report | `make synth` | -1625 ps | -1049 ps |
-| worst setup slack, synthesis layout estimate | `make synth` | -1182 ps | -764 ps |
-| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -976 ps | -544 ps |
-| worst hold slack, OpenSTA on the same netlist | `make synth-check` | -12.9 ps | -12.9 ps |
-| cells | `make synth` | 1,446,209 | 656,132 |
-| registers | `make synth` | 281,129 | 140,557 |
-| area | `make synth` | 303,272 um² | 120,462 um² |
+| worst setup slack, synthesis report | `make synth` | -1625 ps | -970 ps |
+| worst setup slack, synthesis layout estimate | `make synth` | -1182 ps | -749 ps |
+| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -976 ps | -470 ps |
+| cells | `make synth` | 1,446,209 | 659,961 |
+| registers | `make synth` | 281,129 | 141,506 |
+| area | `make synth` | 303,272 um² | 121,121 um² |
 | macros | `make synth` | 16 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 80 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
 
 `make pnr BUILD=small` was last run on an older netlist, from before the
@@ -127,32 +136,36 @@ not been run.
 Failing tests are listed in `dv/tests/cases/known_issues.list` and do not
 fail `make test`. The list below also holds what is not built or not run.
 
-- Throughput of the small build (test `throughput`): the lowest egress
-  reaches 88.6 % at seed 1 with destinations drawn per TLP, against 90 %.
-  Its link partners wait for ingress data credits, mostly VC0 completion
-  data, about a tenth of the time. Two rounds of tuning of the matching did
-  not reach the target. The large build meets it by a small margin (90.8 %).
-- Timing: neither build meets 533 MHz at the slow corner (figures above).
-  In both builds the worst paths now run from the grant register
-  through the end bound of the grant in flight, the guard's need and gate
-  and the pick back into the grant register, and from the crossbar
-  stream's queue count and front into the ingress buffer's fetch. Taking
-  the grant in flight out of the gate, registering the crossbar stream's
-  accept rules and registering the egress credit charge are not built.
-  Review findings R-T1, R-T2, R-T5 and R-T6 of the design review say what
-  each needs. One attempt registered the accept before the fetch. It took
-  that family out of the 400 worst paths but cost a cycle of latency, so it
-  was not taken in. Hold at the fast corner
-  is missed at the ports in the small layout, where the minimum input delay
-  is small against the clock tree's insertion delay.
-- Review findings M1, M5 and M8 of the design review are fixed, and M7 is
-  fixed for a stream with one destination only. A stream that is idle at
-  each turn of an egress while it also has heads for other egresses can
-  still lose that egress to others, because the bit that would bound this
-  lowered throughput (review R-M7-1).
+- Throughput (test `throughput`): the lowest egress reaches 89.4 % in the
+  large build at seed 11 and 84.5 % in the small build at seed 1 with
+  destinations drawn per TLP, against 90 %. The large build passed this
+  test at 90.1 % before today's merges, and neither the registered cell
+  free push nor the matching's `alone` rule alone explains the drop (89.4 %
+  and 88.9 % with each taken out). The figures move by a few points with
+  the seed and with changes of the tree that shift the test's random draws.
+  The link partners wait for ingress data credits, mostly VC0 completion
+  data, about a tenth of the time. Tuning of the matching over two attempts
+  did not reach the target.
+- Timing: neither build meets 533 MHz at the slow corner (figures above)
+  after two attempts. The worst paths run from the grant register through
+  the end bound of the grant in flight, the guard's gate and the pick back
+  into the grant register, and from the crossbar stream's queue count and
+  front into the ingress buffer's fetch. Taking the grant in flight out of
+  the gate, registering the crossbar stream's accept rules and registering
+  the egress credit charge are not built; review findings R-T1, R-T2, R-T5
+  and R-T6 of the design review say what each needs. Hold at the fast
+  corner was missed at the ports in the last small layout, where the
+  minimum input delay is small against the clock tree's insertion delay.
+  The large build has not been laid out, equivalence of a routed netlist
+  has not been checked, and the netlist has not run a top-level test.
+- Review finding M7 is fixed for a stream with one destination only. A
+  stream that is idle at each turn of an egress while it also has heads for
+  other egresses can still lose that egress to others, because the bit that
+  would bound this lowered throughput (review R-M7-1).
 - A stream takes at most one one-beat TLP (a read) every two cycles, so one
   ingress spreading reads over idle egresses reaches about 29 % of its
-  link's TLP rate in the large build and 58 % in the small one.
+  link's TLP rate in the large build and 58 % in the small one (test
+  `m8_spread`).
 - The flush of every port waits while a link partner that UR completions
   go to holds `tx_ready` low, because the UR records leave in order.
 - VC1 queues are shared by every TC mapped to VC1, so a TLP of one TC can
@@ -160,36 +173,29 @@ fail `make test`. The list below also holds what is not built or not run.
 - Only the receive units (`cps_rx`) are behind clock gates. The buffer,
   ordering, crossbar and egress registers load only with valid data but stay
   on the free clock.
-- Parity errors are detected at every hop and acted on, but there is no
-  injection control, no containment of the ingress port, and the egress
-  unit's own detections are not reported as events. No test injects a parity
-  error or corrupts a buffer RAM yet.
-- The reference model of the top-level testbench does not yet know the
-  switch's own messages or the SERR# rule for received error messages. The
-  testbench leaves every SERR# Enable clear, so the ERR_COR that its random
-  traffic sends from downstream ports now ends in the switch and the model
-  reports it lost. `smoke`, `routing`, `random`, `resets`, `d3hot`,
-  `flush_return`, `flush_stall`, `power`, `reset_each` and `tx_stall` fail
-  for that reason in both builds, and `routing` also sees the
-  Assert_INTx and Deassert_INTx that the switch sends for the INTx messages
-  of its traffic. With the forwarding rule disabled by hand, all of them
-  but `routing` passed, and `routing` failed only on those INTx messages.
+- Parity path: a hot reset that falls in the one or two cycles between an
+  injection and its report reaching the registers loses that report, and an
+  INJECT_PORT that names no port stays armed until it is rewritten. No test
+  covers a header error on a TLP of the local source, containment kept
+  through a hot reset, counter saturation or an injection rearmed over an
+  armed one. The tests that corrupt RAM words (`par_ram`,
+  `egress_ram_header`) reach them through VPI and run in the simulator
+  only, and they switch off the ingress buffer checker's lane parity
+  assertion for the port while the corrupted TLP is in the switch.
+- Messages: the ports that a PME_Turn_Off waits for are sampled when it is
+  queued at the upstream port, a few cycles after its pins, and the count
+  of PME_TO_Ack owed stops at 3. The reference model leaves a message
+  optional when an enable changes within 16 cycles of its error.
 - Mutants: the table has 30 rows after the second draw, and `make mutants`
-  kills 22 of them, all of which are in CI. Three survivors are proved
-  equivalent (`dv/mutants/prove.py`). Five rows have no verdict because
-  their top-level tests (`cfg_strobes`, `random`, `routing`) fail on the
-  unchanged tree for the ERR_COR reason above, and `cfg_strobes` fails for
-  it too. Three of them are in CI, so `make mutants` fails, and the other
-  two are waived, one because it changes only an elaboration check and one
-  because it is a reset value that no request can read (reasons in
-  `dv/mutants/waivers.tsv`).
-- `header_flood` checks that header-only TLPs into a full buffer are neither
-  lost nor reordered, but does not yet report how many one egress accepts on
-  consecutive cycles.
+  kills 25 of them, all of which are in CI. Three survivors are proved
+  equivalent (`dv/mutants/prove.py`). Two are waived, one because it
+  changes only an elaboration check and one because it is a reset value
+  that no request can read (reasons in `dv/mutants/waivers.tsv`).
 - Coverage and formal proofs are not set up. Under Verilator only `smoke`
   and `random` run in CI, and the other top tests have not been run there
-  since the schedule, power and flush tests were added. The power test finds its probes by name through
-  VPI, and the Verilator build makes no signal visible to it.
+  since the schedule, power and flush tests were added. The power test and
+  the RAM corruption tests find their signals by name through VPI, and the
+  Verilator build makes none visible to them.
 - The reference model cannot tell a lost TLP from one that may have
   overflowed the receive buffer. The testbench's own check of
   CREDITS_ALLOCATED catches such a loss at the end of a test.
