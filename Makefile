@@ -77,7 +77,7 @@ VLT_JOBS ?= 2
 VLT_DIR := $(OUT)/vlt
 VLT_BIN := $(VLT_DIR)/obj/tb_top
 VLT_RESULTS := $(VLT_DIR)/seed$(SEED)
-VLT_FLAGS := --binary --vpi --assert --x-assign unique --x-initial unique -j $(VLT_JOBS) -CFLAGS -O1
+VLT_FLAGS := --binary --vpi --assert --x-assign unique --x-initial unique -j $(VLT_JOBS) -CFLAGS -O0
 VLT_INPUTS := $(wildcard rtl/*.f rtl/*/*.sv rtl/lint/waivers.vlt dv/tb/* dv/model/*.sv dv/model/*.h) $(MODEL_C)
 
 vlt-build: $(VLT_BIN)

@@ -536,8 +536,13 @@ branch coverage. ``make vlt-test BUILD=small|large SEED=n TESTS="smoke random"``
 builds the testbench once per build in ``build/<build>/vlt`` and runs the
 listed tests (all top-level tests if ``TESTS`` is not given). ``VLT_JOBS``
 sets the number of compile jobs, which is also the number of pieces the model
-is cut into. We compile the model at ``-O1``, which took less than half the
-CPU time of Verilator's default for a slightly slower run:
+is cut into. We compile the model at ``-O0``. The table below was measured
+when the testbench was smaller, and ``-O1`` was then the choice. Since the
+parity, message and matching tests were added, the test module alone is a
+C++ file of 22 MB in the large build, and at ``-O1`` one job had not
+finished it after 55 minutes. At ``-O0`` the whole ``make vlt-test`` with
+``smoke`` and ``random`` took 4.5 minutes (small) and 8.2 minutes (large)
+with three jobs each.
 
 ============ ============================ ================================
 C++ level    compile CPU time, one job    ``random``, small, seed 1
