@@ -262,6 +262,17 @@ package cps_pkg;
     return verdict;
   endfunction
 
+  // A TLP qualifies for an injection of this kind at its first beat
+  function automatic logic inject_fits(input inject_kind_e kind, input logic [BEAT_DW-1:0] dwen,
+                                       input logic [BEAT_DW-1:0] hdr_mask, input logic [BEATS_W-1:0] beats);
+    case (kind)
+      INJECT_HDR:  return 1'b1;
+      INJECT_PAY0: return dwen[BEAT_DW-1] && !hdr_mask[BEAT_DW-1];
+      INJECT_LATE: return beats > BEATS_W'(1);
+      default:     return 1'b0;
+    endcase
+  endfunction
+
   function automatic logic desc_parity(input cps_desc_t desc);
     return ^desc;
   endfunction

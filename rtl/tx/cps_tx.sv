@@ -326,14 +326,7 @@ module cps_tx
   logic inject_fire;
   logic inject_late;  // the head TLP's second beat gets its lane 0 parity inverted
 
-  always_comb begin
-    case (inject.kind)
-      INJECT_HDR:  inject_fit = 1'b1;
-      INJECT_PAY0: inject_fit = head.beat.dwen[HIGH_LANE] && !hdr_mask[HIGH_LANE];
-      INJECT_LATE: inject_fit = rec.beats > BEATS_W'(1);
-      default:     inject_fit = 1'b0;
-    endcase
-  end
+  assign inject_fit = inject_fits(inject.kind, head.beat.dwen, hdr_mask, rec.beats);
 
   assign inject_ready = inject.armed && inject.hop == HOP_EGRESS && inject.port == 3'(PORT) && !inject_spent;
   assign inject_here = inject_ready && head_valid && head.beat.sop && !head.aborted && !rec_aborted && !rec_orphan

@@ -294,14 +294,7 @@ module cps_xbar_egress
   // INJECTION
   // The beat is changed on its way into the output register, past the mux stage check, so the
   // output check finds it. Only a TLP that the mux stage passes whole can take it.
-  always_comb begin
-    case (inject.kind)
-      INJECT_HDR:  inject_fit = 1'b1;
-      INJECT_PAY0: inject_fit = sel_beat.dwen[HIGH_LANE] && !sel_hdr_mask[HIGH_LANE];
-      INJECT_LATE: inject_fit = sel_desc.beats > BEATS_W'(1);
-      default:     inject_fit = 1'b0;
-    endcase
-  end
+  assign inject_fit = inject_fits(inject.kind, sel_beat.dwen, sel_hdr_mask, sel_desc.beats);
 
   assign inject_ready = IS_PORT && inject.armed && inject.hop == HOP_XBAR_OUT && inject.port == 3'(EGRESS)
       && !inject_spent;

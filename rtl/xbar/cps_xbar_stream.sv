@@ -264,14 +264,7 @@ module cps_xbar_stream
 
   assign take_hdr_mask = header_lanes(strm.desc.hdr4);
 
-  always_comb begin
-    case (inject_kind)
-      INJECT_HDR:  inject_fit = 1'b1;
-      INJECT_PAY0: inject_fit = strm.beat.dwen[HIGH_LANE] && !take_hdr_mask[HIGH_LANE];
-      INJECT_LATE: inject_fit = strm.desc.beats > BEATS_W'(1);
-      default:     inject_fit = 1'b0;
-    endcase
-  end
+  assign inject_fit = inject_fits(inject_kind, strm.beat.dwen, take_hdr_mask, strm.desc.beats);
 
   assign inject_want = strm.valid && strm.beat.sop && !strm.abort && inject_fit;
   assign inject_take = take;
