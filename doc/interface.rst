@@ -620,7 +620,11 @@ streams qualifies. At the crossbar output and the egress port it is the
 egress port, and the local port cannot be named. An injection armed at an
 egress port whose TLPs are all dropped or sunk waits for the next TLP that is
 sent. Writing the register while INJECT_ARM is set replaces the armed
-injection. A hop or kind of 3 arms nothing and INJECT_ARM reads as zero.
+injection. A write that sets INJECT_ARM arms nothing when its hop or kind is
+3 or its port is N or more, which names no port (only the small build has
+such values). Such a write clears INJECT_ARM, so an injection armed before
+it is dropped, and sets INJECT_REFUSED. A write that arms an injection clears INJECT_REFUSED, and a
+write with INJECT_ARM low leaves it unchanged.
 
 Configuration space
 -------------------

@@ -384,6 +384,8 @@ offset bits         type   reset    field
                                     egress port at the other two hops
 0x1A4  8            RWA    0        INJECT_ARM: a one arms one injection; cleared by
                                     the switch when it is made
+0x1A4  9            RO     0        INJECT_REFUSED: the last write that set INJECT_ARM
+                                    armed nothing
 0x1A8  15:0         RO     0        header parity errors found at the crossbar input
 0x1A8  31:16        RO     0        payload parity errors found at the crossbar input
 0x1AC  15:0         RO     0        header parity errors found at the crossbar output
@@ -395,7 +397,10 @@ offset bits         type   reset    field
 Offsets 0x158 to 0x19B belong to the scheduler (see Schedule registers).
 Offsets 0x19C, 0x1B4 to 0x1FF and the unlisted bits read as zero. The
 registers at 0x1A0 to 0x1B0 are safety registers: ``rst_n`` resets them and
-a hot reset does not.
+a hot reset does not. A parity error that a check finds in the last cycles
+before a hot reset still reaches them: it is counted, a header error sets
+the port's CONTAIN bit, and FAULT is set, even when the reset begins before
+the report reaches configuration space.
 
 The parity error counters count TLPs, each once at the hop that finds its
 error: as a header error when its first beat has one, and as a payload error
@@ -510,6 +515,15 @@ the PME_Turn_Off arrives, the PME_TO_Ack is sent at once. A PME_TO_Ack that
 arrives while the switch is not waiting, or on a port that has already
 answered, ends in the switch. A second PME_Turn_Off while the switch waits
 restarts the wait with the ports that are then reported up.
+
+The ports waited for are those reported up in the cycle in which the last
+beat of the PME_Turn_Off is at port 0's ``rx_*`` pins. A port that goes down
+after that cycle counts as answered, and one that comes up after it is not
+waited for. Each wait that ends owes one PME_TO_Ack to port 0. Up to N - 1
+answers can be owed at once (7 in the large build, 3 in the small one), so
+that a root complex may send a PME_Turn_Off for each downstream port without
+waiting for the answers, and each one is answered. A PME_Turn_Off that would
+make more answers owed than that gets no answer of its own.
 
 Every other message that ends in the switch is consumed with no further
 action.
