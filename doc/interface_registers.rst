@@ -400,7 +400,8 @@ registers at 0x1A0 to 0x1B0 are safety registers: ``rst_n`` resets them and
 a hot reset does not. A parity error that a check finds in the last cycles
 before a hot reset still reaches them: it is counted, a header error sets
 the port's CONTAIN bit, and FAULT is set, even when the reset begins before
-the report reaches configuration space.
+the report reaches configuration space. Whether the AER registers log such
+an error and whether an error message is sent for it is free.
 
 The parity error counters count TLPs, each once at the hop that finds its
 error: as a header error when its first beat has one, and as a payload error

@@ -665,9 +665,15 @@ message to the entry is the point at which it is made.
   leaves the set when a PME_TO_Ack arrives from it or when it stops being
   reported up. An empty set adds one to a count of PME_TO_Ack owed upstream,
   so a PME_Turn_Off with no port up is answered one cycle later. A second
-  PME_Turn_Off reloads the set. The count saturates at 3, which only a root
-  complex that repeats PME_Turn_Off without waiting for its answers can
-  reach.
+  PME_Turn_Off reloads the set. The count stops at ``NUM_PORTS - 1``, which
+  only a root complex that repeats PME_Turn_Off without waiting for its
+  answers can reach.
+- The cue reaches the gather 5 cycles (``TURN_OFF_LAG``) after the
+  PME_Turn_Off's last beat was at the pins: the receive pipeline to the
+  enqueue, and the cue register. The set is loaded with the ports that were
+  up in every one of those cycles, from a chain of five registers that AND
+  ``port_up`` along, so it holds the ports up when the message was at the
+  pins less those that have gone down since.
 - The requests (three per function, four wires and the owed PME_TO_Ack) are
   served round robin, so a wire that keeps toggling cannot starve the
   error messages.
@@ -706,10 +712,20 @@ through one register in ``cps_top``.
   the current tag clears INJECT_ARM, so a report of a replaced arming clears
   nothing. Each hop keeps a spent flag, set when it makes an injection and
   cleared by ``fresh``, which keeps it to one injection while INJECT_ARM
-  takes the three cycles to clear.
+  takes the three cycles to clear. The spent flag and the report live in
+  ``cps_inject_shot``, one instance per hop.
+- A write that asks for an arming with a hop or kind of 3, or a port of
+  ``NUM_PORTS`` or more, arms nothing and sets INJECT_REFUSED, a flop beside
+  the command.
 - The counters add the pulses of one cycle (one per egress) in a first
   register and count them into the 16-bit saturating counters in the next. A
   clear in the cycle of an addition counts that addition from zero.
+- A hot reset must not lose a report that is on its way. The report
+  registers at each hop (``contain``, ``found_hdr``, ``found_pay``) and
+  ``cps_inject_shot`` are reset by ``rst_n`` (the units' ``report_rst_n``),
+  not by ``pcie_rst_n``, and FAULT is also set from the added counts. The AER
+  event of such an error goes through ``cps_xbar_event``, which a hot reset
+  clears, so it may be lost.
 
 Link-down flush
 ---------------

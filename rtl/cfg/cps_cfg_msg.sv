@@ -34,7 +34,8 @@ module cps_cfg_msg
   localparam int INTX_REQ = ERR_REQS;  // first of the four upstream wires
   localparam int ACK_REQ = ERR_REQS + NUM_INTX;
   localparam int REQS = ACK_REQ + 1;
-  localparam int ACK_CNT_W = 2;
+  localparam int ACK_CNT_W = $clog2(NUM_PORTS);  // one owed answer for each downstream port
+  localparam int TURN_OFF_LAG = 5;  // receive pipeline, enqueue and cue register
 
   logic [REQS-1:0] req;
   logic [REQS-1:0] pick;
@@ -141,6 +142,22 @@ module cps_cfg_msg
   logic                 gathered;
   logic [ACK_CNT_W-1:0] ack_count_q;  // PME_TO_Ack owed upstream
   logic                 ack_taken;
+  logic [NUM_PORTS-1:1] up_since_q[TURN_OFF_LAG];  // up in every cycle since the PME_Turn_Off was at the pins
+
+  // The cue comes TURN_OFF_LAG cycles after the PME_Turn_Off's last beat was at the pins, and the
+  // ports to wait for are those up then. A port that went down in between has answered.
+  always_ff @(posedge clk) begin
+    if (!pcie_rst_n) begin
+      for (int stage = 0; stage < TURN_OFF_LAG; stage++) begin
+        up_since_q[stage] <= '0;
+      end
+    end else begin
+      up_since_q[0] <= port_up[NUM_PORTS-1:1];
+      for (int stage = 1; stage < TURN_OFF_LAG; stage++) begin
+        up_since_q[stage] <= up_since_q[stage-1] & port_up[NUM_PORTS-1:1];
+      end
+    end
+  end
 
   assign remaining = wait_q & port_up[NUM_PORTS-1:1] & ~rx_ack;
   assign gathered  = waiting_q && !turn_off && remaining == '0;
@@ -154,7 +171,7 @@ module cps_cfg_msg
     end else begin
       if (turn_off) begin
         waiting_q <= 1'b1;
-        wait_q    <= port_up[NUM_PORTS-1:1];
+        wait_q    <= up_since_q[TURN_OFF_LAG-1] & port_up[NUM_PORTS-1:1];
       end else begin
         wait_q <= remaining;
         if (gathered) begin
@@ -162,7 +179,7 @@ module cps_cfg_msg
         end
       end
 
-      if (gathered && !ack_taken && ack_count_q != '1) begin
+      if (gathered && !ack_taken && ack_count_q != ACK_CNT_W'(NUM_PORTS - 1)) begin
         ack_count_q <= ack_count_q + ACK_CNT_W'(1);
       end else if (ack_taken && !gathered) begin
         ack_count_q <= ack_count_q - ACK_CNT_W'(1);

@@ -127,12 +127,15 @@ module cps_cfg_vendor
   end
 
   // SAFETY REGISTERS, kept through a hot reset
+  // FAULT is also set from the parity error counts, whose path a hot reset does not clear,
+  // because the error log of a hot reset's first cycles can lose the event.
+  logic                       found_any_q;
   logic [NUM_SAFETY_BITS-1:0] status_set;
   logic [NUM_SAFETY_BITS-1:0] status_clear;
 
   always_comb begin
     status_set                = '0;
-    status_set[SAFETY_FAULT]  = fault_set;
+    status_set[SAFETY_FAULT]  = fault_set || found_any_q;
     status_set[SAFETY_UNCORR] = uncorr_set;
     status_set[SAFETY_CORR]   = corr_set;
   end
@@ -176,14 +179,17 @@ module cps_cfg_vendor
   hop_e               write_hop;
   inject_kind_e       write_kind;
   logic         [2:0] write_port;
+  logic               write_request;  // the write leaves INJECT_ARM set
   logic               write_arm;
+  logic               inject_refused_q;
 
   assign inject_write = wr_apb && acc.addr == REG_INJECT;
   assign write_hop = acc.strb[0] ? hop_e'(acc.wdata[1:0]) : inject_q.hop;
   assign write_kind = acc.strb[0] ? inject_kind_e'(acc.wdata[3:2]) : inject_q.kind;
   assign write_port = acc.strb[0] ? acc.wdata[6:4] : inject_q.port;
-  assign write_arm = (acc.strb[1] ? acc.wdata[8] : inject_q.armed) && write_hop != HOP_NONE
-      && write_kind != INJECT_NONE;
+  assign write_request = acc.strb[1] ? acc.wdata[8] : inject_q.armed;
+  assign write_arm = write_request && write_hop != HOP_NONE && write_kind != INJECT_NONE
+      && {1'b0, write_port} < 4'(NUM_PORTS);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -202,6 +208,14 @@ module cps_cfg_vendor
       end else if (inject_made && made_tag == inject_q.tag) begin
         inject_q.armed <= 1'b0;
       end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      inject_refused_q <= 1'b0;
+    end else if (inject_write && write_request) begin
+      inject_refused_q <= !write_arm;
     end
   end
 
@@ -246,13 +260,22 @@ module cps_cfg_vendor
     end
   end
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      found_any_q <= 1'b0;
+    end else begin
+      found_any_q <= |{hdr_found_q, pay_found_q};
+    end
+  end
+
   // SAFETY REGISTER READ
   always_comb begin
     safety_rdata = '0;
     if (sel) begin
       case (acc.addr)
         REG_CONTAIN: safety_rdata = 32'(contain_q);
-        REG_INJECT:  safety_rdata = {23'h0, inject_q.armed, 1'b0, inject_q.port, inject_q.kind, inject_q.hop};
+        REG_INJECT:
+        safety_rdata = {22'h0, inject_refused_q, inject_q.armed, 1'b0, inject_q.port, inject_q.kind, inject_q.hop};
         default: begin
           for (int hop = 0; hop < NUM_HOPS; hop++) begin
             if (acc.addr == REG_COUNT_XBAR_IN + REG_ADDR_W'(hop)) begin

@@ -258,6 +258,7 @@ module cps_top
     ) u_tx (
         .clk            (clk),
         .rst_n          (pcie_rst_n),
+        .report_rst_n   (rst_n),
         .link_up        (port_up[port]),
         .src_down       (ingress_down | contained),
         .idle           (egress_idle[port]),
@@ -410,6 +411,7 @@ module cps_top
   cps_xbar u_xbar (
       .clk            (clk),
       .rst_n          (pcie_rst_n),
+      .report_rst_n   (rst_n),
       .src_rst_n      (fabric_rst_n),
       .beat_room      (egress_beat_room),
       .tlp_room       (egress_tlp_room),

@@ -6,6 +6,7 @@ module cps_tx
 ) (
     input logic clk,
     input logic rst_n,
+    input logic report_rst_n,
     input logic link_up,
     input logic [NUM_PORTS-1:0] src_down,  // the link of the ingress port is down
 
@@ -347,23 +348,22 @@ module cps_tx
     end
   end
 
+  cps_inject_shot u_inject (
+      .clk     (clk),
+      .rst_n   (report_rst_n),
+      .fresh   (inject.fresh),
+      .tag     (inject.tag),
+      .fire    (inject_fire),
+      .spent   (inject_spent),
+      .made    (inject_made),
+      .made_tag(inject_made_tag)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      inject_spent    <= 1'b0;
-      inject_late     <= 1'b0;
-      inject_made     <= 1'b0;
-      inject_made_tag <= 1'b0;
-    end else begin
-      if (inject_fire) begin
-        inject_spent <= 1'b1;
-      end else if (inject.fresh) begin
-        inject_spent <= 1'b0;
-      end
-      if (pop) begin
-        inject_late <= inject_fire && inject.kind == INJECT_LATE;
-      end
-      inject_made     <= inject_fire;
-      inject_made_tag <= inject.tag;
+      inject_late <= 1'b0;
+    end else if (pop) begin
+      inject_late <= inject_fire && inject.kind == INJECT_LATE;
     end
   end
 
@@ -442,9 +442,6 @@ module cps_tx
     if (!rst_n) begin
       event_valid     <= 1'b0;
       report_poisoned <= 1'b0;
-      contain         <= '0;
-      found_hdr       <= 1'b0;
-      found_pay       <= 1'b0;
     end else begin
       if (pop && report_err) begin
         event_valid <= 1'b1;
@@ -454,6 +451,16 @@ module cps_tx
       if (pop && head.beat.sop) begin
         report_poisoned <= pay0_err;
       end
+    end
+  end
+
+  // Cleared by a core reset only, so an error found just before a hot reset is still counted
+  always_ff @(posedge clk) begin
+    if (!report_rst_n) begin
+      contain   <= '0;
+      found_hdr <= 1'b0;
+      found_pay <= 1'b0;
+    end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
         contain[port] <= pop && head.beat.sop && hdr_err && rec.src == PORT_W'(port);
       end

@@ -15,6 +15,7 @@ module cps_xbar
 ) (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  report_rst_n,
     input logic [NUM_EGRESS-1:0] src_rst_n,
 
     // EGRESS BUFFER ROOM, registered
@@ -208,21 +209,16 @@ module cps_xbar
 
   assign inject_in_ready = inject.armed && inject.hop == HOP_XBAR_IN && !inject_in_spent;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      inject_in_spent <= 1'b0;
-      in_made         <= 1'b0;
-      in_made_tag     <= 1'b0;
-    end else begin
-      if (|inject_fire) begin
-        inject_in_spent <= 1'b1;
-      end else if (inject.fresh) begin
-        inject_in_spent <= 1'b0;
-      end
-      in_made     <= |inject_fire;
-      in_made_tag <= inject.tag;
-    end
-  end
+  cps_inject_shot u_inject_in (
+      .clk     (clk),
+      .rst_n   (report_rst_n),
+      .fresh   (inject.fresh),
+      .tag     (inject.tag),
+      .fire    (|inject_fire),
+      .spent   (inject_in_spent),
+      .made    (in_made),
+      .made_tag(in_made_tag)
+  );
 
   // Only one hop can make the armed injection, so at most one of these reports is set
   assign inject_made = in_made || |out_made;
@@ -297,6 +293,7 @@ module cps_xbar
     ) u_egress (
         .clk            (clk),
         .rst_n          (rst_n),
+        .report_rst_n   (report_rst_n),
         .src_rst_n      (src_rst_n),
         .gnt_valid      (gnt_valid[egress]),
         .gnt_src        (gnt_src[egress]),

@@ -12,6 +12,7 @@ module cps_xbar_egress
 ) (
     input logic                  clk,
     input logic                  rst_n,
+    input logic                  report_rst_n,
     input logic [NUM_EGRESS-1:0] src_rst_n,
 
     // GRANT OF THIS EGRESS AND ITS ANSWER
@@ -302,25 +303,24 @@ module cps_xbar_egress
       && !sel_late_err && inject_fit;
   assign inject_here = inject_select && take;
 
+  cps_inject_shot u_inject (
+      .clk     (clk),
+      .rst_n   (report_rst_n),
+      .fresh   (inject.fresh),
+      .tag     (inject.tag),
+      .fire    (inject_here),
+      .spent   (inject_spent),
+      .made    (inject_made),
+      .made_tag(inject_made_tag)
+  );
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      inject_spent    <= 1'b0;
-      inject_late     <= 1'b0;
-      inject_made     <= 1'b0;
-      inject_made_tag <= 1'b0;
-    end else begin
-      if (inject_here) begin
-        inject_spent <= 1'b1;
-      end else if (inject.fresh) begin
-        inject_spent <= 1'b0;
-      end
-      if (retire) begin
-        inject_late <= 1'b0;
-      end else if (take) begin
-        inject_late <= inject_here && inject.kind == INJECT_LATE;
-      end
-      inject_made     <= inject_here;
-      inject_made_tag <= inject.tag;
+      inject_late <= 1'b0;
+    end else if (retire) begin
+      inject_late <= 1'b0;
+    end else if (take) begin
+      inject_late <= inject_here && inject.kind == INJECT_LATE;
     end
   end
 
@@ -446,9 +446,10 @@ module cps_xbar_egress
 
   // CONTAINMENT AND COUNTS
   // A TLP is counted once at a check, by its first beat when that has a header or payload error,
-  // and otherwise by the first later beat in error.
+  // and otherwise by the first later beat in error. These reports are cleared by a core reset
+  // only, so an error found in the cycle before a hot reset still reaches the safety registers.
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (!report_rst_n) begin
       contain   <= '0;
       found_hdr <= '0;
       found_pay <= '0;

@@ -10,6 +10,7 @@ module tb_cfg_msg;
   localparam logic [7:0] ACK_CODE = 8'h1B;
   localparam logic [7:0] TURN_OFF_CODE = 8'h19;
   localparam int MAX_OWED_ACKS = 3;  // the stimulus keeps PME_Turn_Off rarer than this
+  localparam int TURN_OFF_LAG = 5;  // the cue follows the PME_Turn_Off at the pins by this many cycles
 
   // KNOBS AND COUNTS
   int seed;
@@ -80,6 +81,7 @@ module tb_cfg_msg;
   bit last_sent[LINES];
   bit waiting;
   bit answer_due[NUM_PORTS];
+  bit [NUM_PORTS-1:0] up_history[TURN_OFF_LAG];  // port_up of the cycles before, newest first
   int owed_acks;
 
   function automatic bit upstream_wire(int line);
@@ -101,6 +103,7 @@ module tb_cfg_msg;
     foreach (down_wire[port, line]) down_wire[port][line] = 1'b0;
     foreach (last_sent[line]) last_sent[line] = 1'b0;
     foreach (answer_due[port]) answer_due[port] = 1'b0;
+    foreach (up_history[age]) up_history[age] = '0;
     waiting   = 1'b0;
     owed_acks = 0;
   endfunction
@@ -188,11 +191,15 @@ module tb_cfg_msg;
       end
     end
 
-    // A port answers with a PME_TO_Ack or by no longer being up.
+    // A port answers with a PME_TO_Ack or by no longer being up. The ports waited for are those up
+    // in every cycle from the PME_Turn_Off at the pins to the cue.
     if (turn_off) begin
+      bit [NUM_PORTS-1:0] up_since;
+      up_since = port_up;
+      foreach (up_history[age]) up_since &= up_history[age];
       waiting = 1'b1;
-      for (int port = 1; port < NUM_PORTS; port++) answer_due[port] = port_up[port];
-      if (port_up[NUM_PORTS-1:1] == '0) turn_offs_at_once++;
+      for (int port = 1; port < NUM_PORTS; port++) answer_due[port] = up_since[port];
+      if (up_since[NUM_PORTS-1:1] == '0) turn_offs_at_once++;
     end else if (waiting) begin
       bit open;
       open = 1'b0;
@@ -206,6 +213,9 @@ module tb_cfg_msg;
         if (owed_acks > MAX_OWED_ACKS) fail("the stimulus owes more PME_TO_Ack than the test allows for");
       end
     end
+
+    for (int age = TURN_OFF_LAG - 1; age > 0; age--) up_history[age] = up_history[age-1];
+    up_history[0] = port_up;
   endtask
 
   always @(posedge clk) begin

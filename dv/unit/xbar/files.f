@@ -11,6 +11,7 @@ rtl/if/cps_hdr_if.sv
 rtl/ram/fakeregfile_32x46.sv
 rtl/ram/fakeregfile_64x64.sv
 rtl/ram/cps_ram_1r1w.sv
+rtl/common/cps_inject_shot.sv
 rtl/xbar/cps_xbar_stream.sv
 rtl/xbar/cps_xbar_egress.sv
 rtl/xbar/cps_xbar_event.sv

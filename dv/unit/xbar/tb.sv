@@ -236,6 +236,7 @@ module tb;
   cps_xbar u_dut (
       .clk            (clk),
       .rst_n          (rst_n),
+      .report_rst_n   (rst_n),
       .src_rst_n      (src_rst_n),
       .beat_room      (beat_room),
       .tlp_room       (tlp_room),
@@ -324,6 +325,7 @@ module tb;
     ) u_tx (
         .clk            (clk),
         .rst_n          (tx_rst_n),
+        .report_rst_n   (rst_n),
         .link_up        (link_up[port]),
         .src_down       (~src_rst_n[NUM_PORTS-1:0]),
         .idle           (tx_idle[port]),
