@@ -134,6 +134,7 @@ static void define_function(int fn) {
     field(fn, 0x1a0, 0, cm.nports - 1, "RW1CA", 0);
     field(fn, 0x1a4, 0, 6, "RWA", 0);
     field(fn, 0x1a4, 8, 8, "RWA", 0);
+    field(fn, 0x1a4, 9, 9, "RO", 0);
     for (int off = 0x1a8; off <= 0x1b0; off += 4) field(fn, off, 0, 31, "ROS", 0);
 
     /* LINK POWER MANAGEMENT */
@@ -171,7 +172,18 @@ void cm_cfg_reset(int hot) {
     fep_doubt[fn] = 0;
   }
   cm.capture_id = 0;
-  cm.njournal = 0;
+
+  /* changes still open in the registers that a hot reset keeps stay open */
+  {
+    int kept = 0;
+    for (int i = 0; i < cm.njournal && hot; i++) {
+      cm_journal_t entry = cm.journal[i];
+      entry.mask &= def_keep[entry.fn][entry.off >> 2];
+      entry.bits &= entry.mask;
+      if (entry.mask) cm.journal[kept++] = entry;
+    }
+    cm.njournal = kept;
+  }
 }
 
 int cm_cfg_event_register(int fn, int off) {
@@ -397,8 +409,9 @@ void cm_cfg_event_open(int fn, int off, uint32_t mask, cm_cycle_t lo, cm_cycle_t
 }
 
 /* ERROR MESSAGES
- * The enables are taken as they stand when the error is recorded. A change
- * of one of them near that time leaves the message optional. */
+ * The enables are taken as they stand when the error is recorded. The message is
+ * optional only when a write of one of them may have been served while the error
+ * may have been recorded, from lo to hi. */
 static void message_cause(int fn, int bit, cm_cycle_t lo, cm_cycle_t hi, int certain) {
   const uint32_t *r = cm.reg[fn], *up = cm.reg[0];
   int severe = (r[0x10c >> 2] >> bit) & 1;
@@ -406,7 +419,7 @@ static void message_cause(int fn, int bit, cm_cycle_t lo, cm_cycle_t hi, int cer
   uint32_t control = r[0x058 >> 2], command = r[0x004 >> 2];
   int kind = bit == UE_POISONED && !severe ? CM_MSG_COR : severe ? CM_MSG_FATAL : CM_MSG_NONFATAL;
   int allowed, open = 0;
-  cm_cycle_t from = lo - CM_APB_FLUX;
+  cm_cycle_t from = lo;
 
   if (kind == CM_MSG_COR) allowed = !((r[0x114 >> 2] >> 13) & 1) && (control & 1u);
   else if (kind == CM_MSG_NONFATAL) allowed = !masked && (((control >> 1) & 1u) || ((command >> 8) & 1u));

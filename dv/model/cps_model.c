@@ -37,11 +37,13 @@ void cm_advance(cm_cycle_t cycle) {
   }
 }
 
-static void note_reset_event(cm_cycle_t cycle) {
+static void note_reset_event(cm_cycle_t cycle, int port) {
   if (cm.ndown_events == (int)(sizeof(cm.down_events) / sizeof(cm.down_events[0]))) {
     memmove(cm.down_events, cm.down_events + 1, sizeof(cm.down_events) - sizeof(cm.down_events[0]));
+    memmove(cm.down_ports, cm.down_ports + 1, sizeof(cm.down_ports) - sizeof(cm.down_ports[0]));
     cm.ndown_events--;
   }
+  cm.down_ports[cm.ndown_events] = port;
   cm.down_events[cm.ndown_events++] = cycle;
 }
 
@@ -88,7 +90,7 @@ void cm_model_core_reset(void) {
   cm_sched_reset();
   cm_err_reset(0);
   cm_msg_core_reset(cm.now);
-  note_reset_event(cm.now);
+  note_reset_event(cm.now, -1);
 }
 
 void cm_model_hot_reset(cm_cycle_t cycle) {
@@ -102,7 +104,7 @@ void cm_model_hot_reset(cm_cycle_t cycle) {
   cm_sched_reset();
   cm_err_reset(1);
   cm_msg_core_reset(cycle);
-  note_reset_event(cycle);
+  note_reset_event(cycle, -1);
 }
 
 /* COMPLETIONS MADE BY THE SWITCH */
@@ -799,7 +801,7 @@ void cm_model_port_down(int port, cm_cycle_t cycle) {
     return;
   }
   cm_advance(cycle);
-  note_reset_event(cycle);
+  note_reset_event(cycle, port);
   null_held_settle(port, cycle);
   if (port == 0) {
     cm_model_hot_reset(cycle);

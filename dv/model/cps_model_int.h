@@ -163,6 +163,7 @@ typedef struct {
   cm_cycle_t link_change[CM_MAX_PORTS]; /* cycle of the last up or down */
   cm_cycle_t first_tx[CM_MAX_PORTS];    /* sop of the first TLP sent since the link came up */
   cm_cycle_t down_events[64];
+  int down_ports[64]; /* port of each reset, -1 for a core or hot reset */
   int ndown_events;
 
   /* journal and deferred reads */

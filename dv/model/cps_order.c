@@ -244,9 +244,27 @@ static void describe_miss(int port, const uint32_t *dw, int ndw, char *why, int 
   snprintf(why, (size_t)size, "unexpected TLP [%s] at port %d", seen, port);
 }
 
-static int recent_reset(cm_cycle_t sop, cm_cycle_t eop) {
-  for (int i = 0; i < cm.ndown_events; i++)
+/* Port that sent a TLP, from the bus of its requester ID (completer ID of a completion)
+ * in the bus ranges in force; the upstream port when no downstream range claims it */
+static int source_by_id(const uint32_t *dw, int ndw) {
+  const cm_route_regs_t *regs = cm_version_regs(cm.nversions - 1);
+  uint32_t bus = ndw > 1 ? (dw[1] >> 24) & 0xffu : 0;
+  for (int q = 1; q < cm.nports; q++)
+    if (bus >= regs->bridge[q].sec && bus <= regs->bridge[q].sub && regs->bridge[q].sec != 0) return q;
+  return 0;
+}
+
+/* A nullified TLP that no record explains is allowed only where a reset cut it: a core
+ * or hot reset, or the link of its egress or of its source going down while it was on
+ * the pins or in the 32 cycles before, as a cut-through TLP of the source may still
+ * start after its link reset was requested. */
+static int recent_reset(int port, const uint32_t *dw, int ndw, cm_cycle_t sop, cm_cycle_t eop) {
+  int source = source_by_id(dw, ndw);
+  for (int i = 0; i < cm.ndown_events; i++) {
+    int reset_port = cm.down_ports[i];
+    if (reset_port >= 0 && reset_port != port && reset_port != source && reset_port != 0) continue;
     if (cm.down_events[i] >= sop - 2 * CM_LINK_FLUX && cm.down_events[i] <= eop) return 1;
+  }
   return 0;
 }
 
@@ -287,7 +305,7 @@ int cm_exp_match(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_
   }
   if (nullified) {
     char seen[160];
-    if (recent_reset(sop, eop)) return 0;
+    if (recent_reset(port, dw, ndw, sop, eop)) return 0;
     cps_tlp_format(dw, ndw, seen, sizeof(seen));
     snprintf(why, (size_t)why_size, "nullified TLP [%s] at port %d, and nothing allows it to be nullified", seen, port);
     return 1;
