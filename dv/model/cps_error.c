@@ -39,10 +39,23 @@ static void contain_clear(int port) {
   contain[port].released = CM_INF;
 }
 
+/* Counters that a hot reset met with an error not yet settled: the error may have
+ * been found and counted before the reset took its TLP, or not. Each stays open
+ * until an APB write clears it. */
+static int count_open[3];
+
 void cm_err_reset(int hot) {
+  for (int i = 0; i < nmarks && hot; i++) {
+    const mark_t *mark = &marks[i];
+    int off = 0x1a8 + 4 * mark->hop;
+    if (!mark->applied || mark->settled) continue;
+    if (!count_open[mark->hop]) count_open[mark->hop] = ++cm.next_write_id;
+    cm_cfg_event_open(0, off, 0xffffffffu, mark->rx_sop, CM_INF, count_open[mark->hop]);
+  }
   nmarks = 0;
   for (int p = 0; p < CM_MAX_PORTS; p++)
     if (!hot) contain_clear(p);
+  for (int hop = 0; hop < 3 && !hot; hop++) count_open[hop] = 0;
 }
 
 /* HEADER MATCH
@@ -117,12 +130,18 @@ void cm_err_apb_write(int off, uint32_t data, cm_cycle_t cycle) {
       }
       break;
     case 0x1a4:
-      /* a hop or kind of 3 arms nothing */
-      if ((value & 3u) == 3u || ((value >> 2) & 3u) == 3u)
-        cm_cfg_event_value(0, off, value & ~(1u << 8), cycle - SERVE_LEAD, cycle, 0);
+      /* a hop or kind of 3, or a port of N or more, arms nothing and sets INJECT_REFUSED;
+       * a write that arms clears it, one with INJECT_ARM low leaves it */
+      if ((data >> 8) & 1u) {
+        int refused = (value & 3u) == 3u || ((value >> 2) & 3u) == 3u || (int)((value >> 4) & 7u) >= cm.nports;
+        uint32_t next = refused ? (value & ~(1u << 8)) | 1u << 9 : value & ~(1u << 9);
+        cm_cfg_event_value(0, off, next, cycle - SERVE_LEAD, cycle, 0);
+      }
       break;
     default:
       /* a write to a counter clears both of its counters */
+      if (count_open[(off - 0x1a8) >> 2]) cm_journal_close(count_open[(off - 0x1a8) >> 2], cycle - SERVE_LEAD);
+      count_open[(off - 0x1a8) >> 2] = 0;
       cm_cfg_event_value(0, off, 0, cycle - SERVE_LEAD, cycle, 0);
       break;
   }
@@ -196,9 +215,17 @@ static void apply(mark_t *mark, cm_cycle_t lo) {
 void cm_err_mark(int port, const uint32_t *dw, int ndw, int hop, int kind, int dword, int injected) {
   mark_t *mark;
 
-  if (port < 0 || port >= cm.nports || hop < 0 || hop > 2 || kind < 0 || kind > 2 || ndw < 1) {
+  /* port CM_LOCAL marks a TLP of the local source */
+  if (port < CM_LOCAL || port >= cm.nports || hop < 0 || hop > 2 || kind < 0 || kind > 2 || ndw < 1) {
     cm_error("parity mark: port %d, hop %d, kind %d out of range", port, hop, kind);
     return;
+  }
+  if (nmarks == MAX_MARKS) {
+    /* settled marks have done their work */
+    int kept = 0;
+    for (int i = 0; i < nmarks; i++)
+      if (!marks[i].settled) marks[kept++] = marks[i];
+    nmarks = kept;
   }
   if (nmarks == MAX_MARKS) {
     cm_error("parity mark: more than %d corrupted TLPs in one test", MAX_MARKS);

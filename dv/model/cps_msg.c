@@ -57,6 +57,7 @@ static cm_cycle_t pme_causes[256];
 static int pme_cause_certain[256];
 static int pme_cause_used[256];
 static int pme_ncauses;
+static int pme_maybe_cause; /* uncertain cause of the wait in progress, -1 for none */
 
 /* RESETS */
 void cm_msg_reset(cm_cycle_t cycle) {
@@ -71,6 +72,7 @@ void cm_msg_reset(cm_cycle_t cycle) {
   pme_waiting = 0;
   pme_awaited = pme_maybe = pme_answered = 0;
   pme_ncauses = 0;
+  pme_maybe_cause = -1;
 }
 
 /* ERROR CAUSES */
@@ -243,30 +245,44 @@ static int intx_message(int w, int value, cm_cycle_t sop, char *why, int size) {
 }
 
 /* PME_TO_ACK */
+/* Up to N - 1 answers can be owed, each until its PME_TO_Ack leaves on port 0. A
+ * wait that ends while N - 1 are owed gets no answer of its own. */
 static void pme_cause(cm_cycle_t time, int certain) {
+  int owed = 0;
   if (pme_ncauses == 256) {
     cm_error("PME_TO_Ack causes overflow the model's table");
     return;
   }
+  for (int i = 0; i < pme_ncauses; i++) owed += pme_cause_certain[i] && !pme_cause_used[i];
+  if (owed >= cm.nports - 1) return;
   pme_causes[pme_ncauses] = time;
   pme_cause_certain[pme_ncauses] = certain;
   pme_cause_used[pme_ncauses] = 0;
   pme_ncauses++;
 }
 
+/* A port of unknown state that has not answered lets the wait end or not. The
+ * cause of a wait is made once, uncertain while such ports are silent and certain
+ * when every port has answered. */
 static void pme_check_done(cm_cycle_t time) {
   if (!pme_waiting) return;
   if (pme_last_answer < time) pme_last_answer = time;
   if (((pme_awaited | pme_maybe) & ~pme_answered) == 0) {
-    pme_cause(pme_last_answer, 1);
+    if (pme_maybe_cause >= 0) pme_cause_certain[pme_maybe_cause] = !pme_cause_used[pme_maybe_cause];
+    else pme_cause(pme_last_answer, 1);
     pme_waiting = 0;
+    pme_maybe_cause = -1;
+  } else if ((pme_awaited & ~pme_answered) == 0 && pme_maybe_cause < 0) {
+    int count = pme_ncauses;
+    pme_cause(pme_last_answer, 0);
+    if (pme_ncauses > count) pme_maybe_cause = count;
   }
 }
 
-/* a wait that only ports of unknown state hold open may have ended */
+/* a restarted wait that only ports of unknown state held open may have ended */
 static void pme_abandon(void) {
-  if (pme_waiting && (pme_awaited & ~pme_answered) == 0) pme_cause(pme_last_answer, 0);
   pme_waiting = 0;
+  pme_maybe_cause = -1;
 }
 
 static int pme_message(cm_cycle_t sop, char *why, int size) {
@@ -296,11 +312,13 @@ void cm_msg_rx(int port, const cps_tlp_t *tlp, const cm_route_regs_t *regs, cm_c
     pme_abandon();
     pme_awaited = pme_maybe = pme_answered = 0;
     pme_last_answer = eop;
+    /* the ports reported up in the cycle of the last beat; a returned port is reported
+     * up no sooner than 10 cycles after its link, and once it has sent a TLP */
     for (int q = 1; q < cm.nports; q++) {
-      int state = cm_port_state(regs, q, sop, 1);
-      if (!cm.link_up[q]) continue;
-      if (state == CM_PORT_OPEN) pme_awaited |= 1u << q;
-      else if (state != CM_PORT_BLOCKED) pme_maybe |= 1u << q;
+      cm_cycle_t change = cm.link_change[q];
+      if (!cm.link_up[q] || change > eop || eop < change + CM_REPORT_MIN) continue;
+      if (cm.first_tx[q] <= eop || eop > change + CM_REPORT_UP) pme_awaited |= 1u << q;
+      else pme_maybe |= 1u << q;
     }
     pme_waiting = 1;
     pme_check_done(eop);
