@@ -341,6 +341,11 @@ ERR_FATAL        an error of severity 1, while its mask bit is 0 and Fatal
 - The order between messages of different functions or kinds is free, and
   so is their order against the other TLPs that the switch makes. A message
   leaves after the error that caused it is recorded.
+- The cycle in which an error is recorded is not given at the pins. It lies
+  between the eop of the TLP that caused it and the first read that shows
+  its status bit, so a write of an enable, mask or severity bit that decides
+  the message and is served within that span may act before or after the
+  recording, and the message may be sent or not.
 
 ERR_COR, ERR_NONFATAL and ERR_FATAL received on downstream port ``p`` are
 forwarded upstream, unchanged, while function ``p`` has SERR# Enable in its
@@ -400,7 +405,10 @@ registers at 0x1A0 to 0x1B0 are safety registers: ``rst_n`` resets them and
 a hot reset does not. A parity error that a check finds in the last cycles
 before a hot reset still reaches them: it is counted, a header error sets
 the port's CONTAIN bit, and FAULT is set, even when the reset begins before
-the report reaches configuration space.
+the report reaches configuration space. Whether a TLP received before a hot
+reset reaches the hop of an injection armed for it before the reset
+discards it is free. When it does not, nothing is counted and the injection
+stays armed.
 
 The parity error counters count TLPs, each once at the hop that finds its
 error: as a header error when its first beat has one, and as a payload error
