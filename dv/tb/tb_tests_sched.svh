@@ -777,6 +777,166 @@
     if (apb_first == 0 || link_first == 0) $display("NOTE sched_regs saw only one order of the two writes");
   endtask
 
+  // TC SLOTS: a VC1 TLP of one TC never waits behind another TC past its own slot
+  // First good TLP at port with the header dwords 0 to 2 of sent, or -1
+  function automatic int sent_index(input int port, input tlp_t sent);
+    for (int index = 0; index < tx_log[port].size(); index++) begin
+      tlp_t seen;
+      seen = tx_log[port][index];
+      if (!seen.nullify && seen.dw[0] == sent.dw[0] && seen.dw[1] == sent.dw[1] && seen.dw[2] == sent.dw[2]) begin
+        return index;
+      end
+    end
+    return -1;
+  endfunction
+
+  // Jitter counts from the later of the slot's first cycle and the first header beat
+  // in plus the latency target, as in the schedule checks
+  task automatic expect_in_slot(input int egress, input tlp_t sent, input longint slot_ns, input longint slot_end_ns,
+                                input string what);
+    int index;
+    longint start;
+    longint reference;
+    index = sent_index(egress, sent);
+    if (index < 0) begin
+      tb_error($sformatf("%s: %s had not left at port %0d by %0d ns after its slot's end", what, tlp_text(sent), egress,
+                         ptp_now() - slot_end_ns));
+      return;
+    end
+    start = tx_log[egress][index].sop_cycle;
+    reference = cm_sched_cycle_at(slot_ns);
+    if (rx_sop_of(sent) + 14 > reference) reference = rx_sop_of(sent) + 14;
+    $display("[%0d] %s: start at cycle %0d, slot from cycle %0d to %0d, reference %0d", cycle, what, start,
+             cm_sched_cycle_at(slot_ns), cm_sched_cycle_at(slot_end_ns), reference);
+    if (cm_sched_ptp(start) < slot_ns - 2 || cm_sched_ptp(start) >= slot_end_ns) begin
+      tb_error($sformatf("%s: started at cycle %0d (%0d ns), outside the slot [%0d, %0d) ns", what, start,
+                         cm_sched_ptp(start), slot_ns, slot_end_ns));
+    end else if (start - reference > JITTER_TARGET) begin
+      tb_error($sformatf("%s: started %0d cycles after cycle %0d, jitter target %0d", what, start - reference,
+                         reference, JITTER_TARGET));
+    end
+  endtask
+
+  longint timed_sop[string];  // first beat at the RX pins, by header
+
+  function automatic longint rx_sop_of(input tlp_t sent);
+    string key;
+    key = $sformatf("%08x%08x%08x", sent.dw[0], sent.dw[1], sent.dw[2]);
+    return timed_sop.exists(key) ? timed_sop[key] : 0;
+  endfunction
+
+  // Sends a TLP behind those queued at the source and notes the cycle of its first beat
+  task automatic send_timed(input int source, input tlp_t tlp);
+    longint target;
+    string key;
+    target = rx_tlps[source] + longint'(rx_queue[source].size()) + (rx_busy[source] ? 1 : 0) + 1;
+    send(source, tlp);
+    while (rx_tlps[source] < target) @(negedge clk);
+    key = $sformatf("%08x%08x%08x", tlp.dw[0], tlp.dw[1], tlp.dw[2]);
+    timed_sop[key] = rx_last_sop[source];
+  endtask
+
+  // Port 4 (port 2 in the small build) sends a TC7 write and then a TC6 write to port 0
+  // just after the TC7 slot ends; the TC6 slot opens next (review R5)
+  task automatic test_sched_tc_slots();
+    localparam int EGRESS = 0;
+    localparam int INGRESS = (NUM_PORTS == 8) ? 4 : 2;
+    int entries[NUM_PORTS][$];
+    longint start;
+    tx_log_enable = 1'b1;
+    entries[EGRESS] = '{
+        slot_entry(1 << INGRESS, 1 << TC_SECOND, SLOT_NS),
+        slot_entry(0, 0, GAP_NS),
+        slot_entry(1 << INGRESS, 1 << TC_FIRST, SLOT_NS),
+        slot_entry(0, 0, GAP_NS)
+    };
+    sched_install(1 << EGRESS, entries, start);
+    wait_ns(start + 1000);
+    for (int round = 0; round < 8; round++) begin
+      int entry;
+      longint slot_b;
+      longint slot_a;
+      tlp_t later_tc;
+      tlp_t first_tc;
+      string what;
+      what = $sformatf("round %0d, TC%0d write behind a TC%0d write", round, TC_FIRST, TC_SECOND);
+      slot_b = next_slot(EGRESS, ptp_now() + 100, entry);
+      while (entry[15:8] != (1 << TC_SECOND)) slot_b = next_slot(EGRESS, slot_b + 1, entry);
+      slot_a = next_slot(EGRESS, slot_b + SLOT_NS, entry);
+      if (entry[15:8] != (1 << TC_FIRST)) tb_error($sformatf("%s: the slot after the TC%0d slot is not the TC%0d one", what, TC_SECOND, TC_FIRST));
+      what = $sformatf("round %0d, TC%0d write behind a TC%0d write", round, TC_FIRST, TC_SECOND);
+      note_phase(what);
+      wait_ns(slot_b + SLOT_NS + 8 * round);
+      first_tc = vc1_tlp(INGRESS, EGRESS, TC_SECOND, 16 + 8 * round);
+      later_tc = vc1_tlp(INGRESS, EGRESS, TC_FIRST, 4 + round);
+      send(INGRESS, first_tc);
+      send_timed(INGRESS, later_tc);
+      wait_ns(slot_a + 3 * SLOT_NS);
+      expect_in_slot(EGRESS, later_tc, slot_a, slot_a + SLOT_NS, what);
+    end
+    sched_results("sched_tc_slots", 16);
+  endtask
+
+  // Egress 3's short slot admits ingress 1 with TCs 5 and 6 and is followed at once by
+  // a slot for port 2. An older 512-byte TC6 write cannot finish before that slot, so
+  // the guard band refuses it, and the TC5 write behind it must leave in the short
+  // slot. The TC6 write leaves in a longer slot of its own (review DR17).
+  task automatic test_sched_tc_guard();
+    localparam int EGRESS = 3;
+    localparam int INGRESS = 1;
+    localparam int OTHER = 2;
+    localparam int TC_SHORT = 5;
+    localparam int TC_LONG = 6;
+    localparam int SHORT_NS = (NUM_PORTS == 8) ? 30 : 60;  // shorter than a 512-byte TLP on the egress link
+    int entries[NUM_PORTS][$];
+    longint start;
+    tx_log_enable = 1'b1;
+    entries[EGRESS] = '{
+        slot_entry(1 << INGRESS, 1 << TC_SHORT | 1 << TC_LONG, SHORT_NS),
+        slot_entry(1 << OTHER, 1 << TC_SECOND, 40),
+        slot_entry(0, 0, 150),
+        slot_entry(1 << INGRESS, 1 << TC_LONG, 150),
+        slot_entry(0, 0, 100)
+    };
+    sched_install(1 << EGRESS, entries, start);
+    wait_ns(start + 1000);
+    for (int round = 0; round < 8; round++) begin
+      int entry;
+      longint slot;
+      tlp_t long_write;
+      tlp_t short_write;
+      string what;
+      slot = next_slot(EGRESS, ptp_now() + 300, entry);
+      while (entry[15:8] != (1 << TC_SHORT | 1 << TC_LONG)) slot = next_slot(EGRESS, slot + 1, entry);
+      what = $sformatf("round %0d, TC%0d write behind a 512-byte TC%0d write that the slot cannot fit", round,
+                       TC_SHORT, TC_LONG);
+      note_phase(what);
+      // Both arrive in the gap after the TC6 slot, where they are held for the short slot
+      wait_ns(slot - 95 + 2 * round);
+      long_write = vc1_tlp(INGRESS, EGRESS, TC_LONG, MAX_PAYLOAD_DW);
+      short_write = vc1_tlp(INGRESS, EGRESS, TC_SHORT, 1 + round % 4);
+      send(INGRESS, long_write);
+      send_timed(INGRESS, short_write);
+      wait_ns(slot + 1000);
+      expect_in_slot(EGRESS, short_write, slot, slot + SHORT_NS, what);
+      if (sent_index(EGRESS, long_write) < 0) tb_error($sformatf("%s: the 512-byte write never left", what));
+      else begin
+        longint long_start;
+        long_start = tx_log[EGRESS][sent_index(EGRESS, long_write)].sop_cycle;
+        $display("[%0d] %s: the 512-byte write started at cycle %0d, %0d ns after the short slot's start", cycle, what,
+                 long_start, cm_sched_ptp(long_start) - slot);
+        if (cm_sched_ptp(long_start) >= slot - 2 && cm_sched_ptp(long_start) < slot + SHORT_NS) begin
+          tb_error($sformatf("%s: the 512-byte write started in the short slot, which it cannot fit", what));
+        end
+      end
+    end
+    if (cm_sched_stat(SCHED_INTRUDED) != 0 || cm_sched_stat(SCHED_OUTSIDE) != 0) begin
+      tb_error($sformatf("sched_tc_guard: %0d TLPs overlapped a slot that does not admit them, %0d VC1 TLPs started outside their slots",
+                         cm_sched_stat(SCHED_INTRUDED), cm_sched_stat(SCHED_OUTSIDE)));
+    end
+    sched_results("sched_tc_guard", 16);
+  endtask
+
   // SET-UP
   function automatic void setup_sched_test();
     sched_selected = -1;
