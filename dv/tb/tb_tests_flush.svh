@@ -904,6 +904,149 @@
     end
   endtask
 
+  // FLUSH ISOLATION
+  // Ports A, B and C of the flush isolation tests
+  localparam int STALLED_PORT = 1;
+  localparam int DOWN_PORT = 2;
+  localparam int OTHER_PORT = NUM_PORTS - 1;
+
+  // Cycles from a link going down to the last UR completion of its flush at a port whose
+  // partner takes TLPs. The specification gives no figure, so the testbench sets one.
+  localparam int FLUSH_UR_BOUND = 1000;
+  localparam int REPORT_UP_BOUND = 2048;  // the testbench's bound on a returned port's report
+
+  function automatic tlp_t flush_read(input int source, input int dest, input int index);
+    return make_mem(1'b0, mem_base(dest) + 'h2000 + 64 * index, 1, 0, 0, own_id(source, index / 16),
+                    CFG_TAG_FIRST + index % 16);
+  endfunction
+
+  // A's partner holds tx_ready low and gives no completion credit while B goes down with
+  // reads from A and C queued to it; C's UR completions must not wait for A's
+  task automatic test_flush_isolate();
+    tlp_t stalled_reads[$];
+    tlp_t other_reads[$];
+    longint down_at;
+    longint target;
+    int missing;
+    tx_log_enable = 1'b1;
+    tx_ready_pct[STALLED_PORT] = 0;
+    for (int round = 0; round < 3; round++) begin
+      string what;
+      what = $sformatf("round %0d", round);
+      note_phase($sformatf("%s: reads from ports %0d and %0d queued to port %0d, which goes down", what, STALLED_PORT,
+                           OTHER_PORT, DOWN_PORT));
+      stalled_reads.delete();
+      other_reads.delete();
+      for (int index = 0; index < 8; index++) begin
+        stalled_reads.push_back(flush_read(STALLED_PORT, DOWN_PORT, 32 * round + index));
+        send(STALLED_PORT, stalled_reads[$]);
+      end
+      target = rx_target(STALLED_PORT);
+      wait_taken(STALLED_PORT, target, what);
+      repeat (50) @(negedge clk);
+      for (int index = 0; index < 4; index++) begin
+        other_reads.push_back(flush_read(OTHER_PORT, DOWN_PORT, 32 * round + 16 + index));
+        send(OTHER_PORT, other_reads[$]);
+      end
+      target = rx_target(OTHER_PORT);
+      wait_taken(OTHER_PORT, target, what);
+      repeat (50) @(negedge clk);
+
+      link_drop(DOWN_PORT);
+      down_at = cycle;
+      do begin
+        @(negedge clk);
+        missing = 0;
+        foreach (other_reads[index]) begin
+          if (find_completion(OTHER_PORT, req_id_of(other_reads[index]), tag_of(other_reads[index]), CPL_UR) < 0) begin
+            missing++;
+          end
+        end
+      end while (missing != 0 && cycle - down_at <= FLUSH_UR_BOUND);
+      $display("RESULT flush_isolate_round%0d_other_ur_cycles=%0d (%0d of %0d missing)", round, cycle - down_at,
+               missing, other_reads.size());
+      if (missing != 0) begin
+        tb_error($sformatf("%s: %0d of %0d UR completions to port %0d missing %0d cycles after port %0d went down, while port %0d holds its own back",
+                           what, missing, other_reads.size(), OTHER_PORT, FLUSH_UR_BOUND, DOWN_PORT, STALLED_PORT));
+      end
+      foreach (stalled_reads[index]) begin
+        if (arrival(STALLED_PORT, stalled_reads[index]) >= 0 || tx_log[STALLED_PORT].size() != 0) begin
+          tb_error($sformatf("%s: a TLP left at port %0d while its partner held tx_ready low", what, STALLED_PORT));
+          break;
+        end
+      end
+
+      // A's completions follow once its partner takes them again
+      tx_ready_pct[STALLED_PORT] = 100;
+      partner_grant[STALLED_PORT][0][FC_CPLH] += 8;
+      foreach (stalled_reads[index]) begin
+        longint since;
+        since = cycle;
+        while (find_completion(STALLED_PORT, req_id_of(stalled_reads[index]), tag_of(stalled_reads[index]), CPL_UR) < 0
+               && cycle - since < 3000)
+          @(negedge clk);
+      end
+      link_restore(DOWN_PORT);
+      settle_after_return();
+      wait_quiet();
+      tx_log[STALLED_PORT].delete();
+      tx_log[OTHER_PORT].delete();
+      tx_ready_pct[STALLED_PORT] = 0;
+    end
+  endtask
+
+  // A's partner keeps reading from the downed port B while it holds tx_ready low. The
+  // reads are unsupported requests, and their completions must wait inside A's own
+  // credits: none is lost and no credit is overrun. B is reported up once its link
+  // returns, while A still holds back (review DR20).
+  bit flush_reader_stop;
+
+  task automatic flush_reader(input int source, input int dest);
+    int index;
+    index = 0;
+    while (!flush_reader_stop) begin
+      @(negedge clk);
+      if (rx_queue[source].size() < 2) begin
+        send(source, flush_read(source, dest, index % 128));
+        index++;
+      end
+    end
+  endtask
+
+  task automatic test_flush_backlog();
+    tlp_t probe;
+    longint taken_before;
+    longint up_at;
+    longint good_before;
+    tx_log_enable = 1'b1;
+    flush_reader_stop = 1'b0;
+    note_phase($sformatf("port %0d down, port %0d reads from it with tx_ready low", DOWN_PORT, STALLED_PORT));
+    link_drop(DOWN_PORT);
+    tx_ready_pct[STALLED_PORT] = 0;
+    taken_before = rx_tlps[STALLED_PORT];
+    fork
+      flush_reader(STALLED_PORT, DOWN_PORT);
+    join_none
+    repeat (6000) @(negedge clk);
+    $display("RESULT flush_backlog_reads_taken=%0d in 6000 cycles with tx_ready low (advertised NPH %0d)",
+             rx_tlps[STALLED_PORT] - taken_before, advertised(0, int'(FC_NPH)));
+
+    note_phase($sformatf("port %0d returns while port %0d still holds tx_ready low", DOWN_PORT, STALLED_PORT));
+    flush_reader_stop = 1'b1;
+    link_restore(DOWN_PORT);
+    up_at = cycle;
+    settle_after_return();
+    good_before = tx_good[DOWN_PORT];
+    probe = make_mem(1'b1, mem_base(DOWN_PORT) + 'h3000, 4, 0, 0, own_id(OTHER_PORT, 0), CFG_TAG_FIRST);
+    send_expect(OTHER_PORT, DOWN_PORT, probe);
+    wait_good(DOWN_PORT, good_before + 1, REPORT_UP_BOUND,
+              $sformatf("write to port %0d after its return, port %0d still stalled", DOWN_PORT, STALLED_PORT));
+    $display("RESULT flush_backlog_report_cycles=%0d from the link's return to the write's arrival", cycle - up_at);
+    check_arrivals("flush_backlog");
+    tx_ready_pct[STALLED_PORT] = 100;
+    wait_quiet(200);
+  endtask
+
   // Partner credits of the flush tests, taken at link up
   function automatic void setup_flush_test();
     case (test_name)
@@ -918,6 +1061,13 @@
         train_cycles[1] = 6;
       end
       "flush_return", "flush_stall": train_cycles[1] = 6;
+      // B keeps the reads queued, A takes no completion until the test grants it
+      "flush_isolate": begin
+        partner_credit[DOWN_PORT][0][FC_NPH] = 0;
+        credit_hold[DOWN_PORT] = 1'b1;
+        partner_credit[STALLED_PORT][0][FC_CPLH] = 0;
+        credit_hold[STALLED_PORT] = 1'b1;
+      end
       // Room for the blocker and the write behind the killed head, and little more
       "order_killed_head": begin
         partner_credit[1][0][FC_PD] = 72;
