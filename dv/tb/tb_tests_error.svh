@@ -674,6 +674,267 @@
     apb_write(reg_address(0, REG_INT_ENABLE), 0);
   endtask
 
+  // PARITY PATH CORNERS
+  localparam int INJECT_REFUSED = 'h200;
+  localparam int NO_PORT = 5;  // names no port in the small build
+
+  task automatic arm_injection(input int hop, input int kind, input int port);
+    apb_write(reg_address(0, REG_INJECT), hop | kind << 2 | port << 4 | INJECT_ARM);
+  endtask
+
+  task automatic expect_inject(input int mask, input int expected, input string what);
+    int value;
+    apb_get(reg_address(0, REG_INJECT), value);
+    if ((value & mask) != expected) begin
+      tb_error($sformatf("%s: the injection register reads %03x, expected %03x under %03x", what, value, expected,
+                         mask));
+    end
+  endtask
+
+  // PAR_LOCAL: a header error on a UR completion of the local source is dropped and
+  // logged, and contains no port. Port 1's partner holds the completion back on
+  // credit until the model knows which TLP is hit.
+  task automatic test_par_local();
+    localparam int PORT = 1;
+    tlp_t request;
+    tlp_t completion;
+    string what;
+    what = "header error on a UR completion of the local source";
+    note_phase(what);
+    tx_log_enable = 1'b1;
+    unmask_internal_error();
+    request = make_mem(1'b0, mem_base(PORT) + 'h780, 1, 0, 0, endpoint_id(PORT), ERROR_TAG);
+    completion = make_cpl(0, (sec_bus(0) << 8) | ((PORT - 1) << 3), CPL_UR, endpoint_id(PORT), ERROR_TAG, 0, 0);
+    arm_injection(HOP_XBAR_OUT, KIND_HEADER, PORT);
+    send(PORT, request);
+    repeat (300) @(negedge clk);
+    cm_parity_mark(-1, completion.dw, completion.ndw, HOP_XBAR_OUT, KIND_HEADER, -1, 1);
+    partner_grant[PORT][0][FC_CPLH] += 4;
+    wait_outcome();
+    cm_parity_settle(cycle);
+    check_outcome(KIND_HEADER, what);
+    expect_inject(INJECT_ARM, 0, what);
+    parity_count[HOP_XBAR_OUT][0]++;
+    check_counters(HOP_XBAR_OUT, what);
+    check_internal_error(completion, 1'b1, what);
+    check_contain(0, what);
+
+    // Port 1's own traffic still flows
+    send_expect(PORT, 0, error_tlp(PORT, 0, 4));
+    send_expect(0, PORT, error_tlp(0, PORT, 4));
+    wait_quiet(100);
+    check_arrivals(what);
+    clear_internal_error(what);
+  endtask
+
+  // PAR_HOT_RESET: containment kept through a hot reset, and injections whose
+  // report meets the start of a hot reset
+  task automatic hot_reset_at(input int offset);
+    longint due;
+    due = rx_last_sop[2] + longint'(offset);
+    while (cycle < due) @(negedge clk);
+    link_hold_down[0] = 1'b1;
+    wait_link(0, LINK_DOWN);
+    while (rx_fc_valid != '0) @(negedge clk);
+    repeat (100) @(negedge clk);
+    link_hold_down[0] = 1'b0;
+    wait_links_up();
+    configure();
+  endtask
+
+  task automatic test_par_hot_reset();
+    tlp_t tlp;
+    int value;
+    int count;
+    int found;
+    longint taken;
+    string what;
+    tx_log_enable = 1'b1;
+
+    what = "containment through a hot reset";
+    note_phase(what);
+    tlp = error_tlp(1, 0);
+    arm_injection(HOP_XBAR_IN, KIND_HEADER, 1);
+    cm_parity_mark(1, tlp.dw, tlp.ndw, HOP_XBAR_IN, KIND_HEADER, -1, 1);
+    send(1, tlp);
+    wait_outcome();
+    cm_parity_settle(cycle);
+    check_outcome(KIND_HEADER, what);
+    check_contain(1 << 1, what);
+    parity_count[HOP_XBAR_IN][0]++;
+    hot_reset_at(0);
+    check_contain(1 << 1, $sformatf("%s, after it", what));
+    check_counters(HOP_XBAR_IN, $sformatf("%s, after it", what));
+    if (fault !== 1'b1) tb_error($sformatf("%s: fault low after the hot reset", what));
+    send(1, error_tlp(1, 0, 4));
+    send(1, error_tlp(1, 2, 4));
+    wait_quiet(200);
+    if (tx_log[0].size() != 0 || tx_log[2].size() != 0) begin
+      tb_error($sformatf("%s: a TLP of the contained port left after the hot reset", what));
+    end
+    apb_write(reg_address(0, REG_CONTAIN), 1 << 1);
+    check_contain(0, $sformatf("%s, after the release", what));
+    repeat (8) @(negedge clk);
+    send_expect(1, 0, error_tlp(1, 0, 8));
+    wait_quiet(100);
+    check_arrivals(what);
+    clear_internal_error(what);
+
+    // The error is found, counted, contains port 2 and sets FAULT, or the reset took
+    // the TLP first and the injection is still armed. Both show the same way in every
+    // register, because the injection and its check are made at one hop.
+    count = parity_count[HOP_XBAR_IN][0];
+    found = 0;
+    for (int offset = 0; offset < 16; offset++) begin
+      int arm;
+      int contained;
+      int counted;
+      what = $sformatf("hot reset %0d cycles after the first beat of an injected TLP", offset);
+      note_phase(what);
+      // One beat, so the TLP is received whole before any reset can meet it
+      tlp = error_tlp(2, 1, 1);
+      arm_injection(HOP_XBAR_IN, KIND_HEADER, 2);
+      cm_parity_mark(2, tlp.dw, tlp.ndw, HOP_XBAR_IN, KIND_HEADER, -1, 1);
+      taken = rx_tlps[2] + 1;
+      send(2, tlp);
+      while (rx_tlps[2] < taken) @(negedge clk);
+      hot_reset_at(offset);
+      apb_get(reg_address(0, REG_INJECT), value);
+      arm = value[8];
+      apb_get(reg_address(0, REG_CONTAIN), value);
+      contained = value[2];
+      apb_get(reg_address(0, REG_PARITY_COUNT + 4 * HOP_XBAR_IN), value);
+      counted = int'(value[15:0]) - count;
+      $display("[%0d] %s: INJECT_ARM %0d, CONTAIN bit %0d, counted %0d, fault %b", cycle, what, arm, contained,
+               counted, fault);
+      if (counted == 1 && !arm && contained && fault === 1'b1) found++;
+      else if (!(counted == 0 && arm && !contained && fault === 1'b0)) begin
+        tb_error($sformatf("%s: INJECT_ARM %0d, CONTAIN bit %0d, %0d errors counted and fault %b do not agree", what,
+                           arm, contained, counted, fault));
+      end
+      apb_write(reg_address(0, REG_PARITY_COUNT + 4 * HOP_XBAR_IN), 0);
+      count = 0;
+      apb_write(reg_address(0, REG_INJECT), 0);
+      apb_write(reg_address(0, REG_CONTAIN), 1 << 2);
+      apb_write(reg_address(0, REG_SAFETY), SAFETY_FAULT | SAFETY_UNCORR);
+      apb_write(reg_address(0, REG_UE_STATUS), 1 << UE_INTERNAL);
+      repeat (20) @(negedge clk);
+    end
+    $display("RESULT par_hot_reset_found=%0d of 16 injections met by a hot reset", found);
+    if (found == 0) tb_error("par_hot_reset: no injection was found before its hot reset, so no report met one");
+    parity_count[HOP_XBAR_IN][0] = count;
+  endtask
+
+  // PAR_COUNT: many injections in a row, each counted once. Saturation at 0xFFFF needs
+  // 65,535 of them, about 1.6 million cycles here, so CI makes PAR_COUNT (default 256)
+  // and the full count runs with +PAR_COUNT=65540.
+  task automatic test_par_count();
+    int total;
+    int value;
+    if (!$value$plusargs("PAR_COUNT=%d", total)) total = 256;
+    tx_log_enable = 1'b0;
+    for (int index = 0; index < total; index++) begin
+      tlp_t tlp;
+      longint sent_before;
+      tlp = error_tlp(0, 1);
+      sent_before = tx_tlps[1];
+      arm_injection(HOP_EGRESS, KIND_FIRST, 1);
+      cm_parity_mark(0, tlp.dw, tlp.ndw, HOP_EGRESS, KIND_FIRST, error_dword(KIND_FIRST), 1);
+      send(0, tlp);
+      while (tx_tlps[1] == sent_before) @(negedge clk);
+      if (parity_count[HOP_EGRESS][1] < 'hffff) parity_count[HOP_EGRESS][1]++;
+      if (index % 64 == 63) begin
+        cm_parity_settle(cycle);
+        check_counters(HOP_EGRESS, $sformatf("after %0d injections", index + 1));
+      end
+    end
+    repeat (40) @(negedge clk);
+    cm_parity_settle(cycle);
+    check_counters(HOP_EGRESS, $sformatf("after %0d injections", total));
+    apb_get(reg_address(0, REG_PARITY_COUNT + 4 * HOP_EGRESS), value);
+    $display("RESULT par_count=%0d payload errors counted at the egress port after %0d injections", value >>> 16,
+             total);
+    clear_internal_error("par_count");
+  endtask
+
+  // PAR_REARM: a write while INJECT_ARM is set replaces the armed injection
+  task automatic test_par_rearm();
+    tlp_t tlp;
+    string what;
+    tx_log_enable = 1'b1;
+    what = "injection rearmed over an armed one";
+    note_phase(what);
+    arm_injection(HOP_XBAR_IN, KIND_HEADER, 1);
+    expect_inject('h1ff, HOP_XBAR_IN | KIND_HEADER << 2 | 1 << 4 | INJECT_ARM, what);
+    arm_injection(HOP_EGRESS, KIND_FIRST, 2);
+    expect_inject('h1ff, HOP_EGRESS | KIND_FIRST << 2 | 2 << 4 | INJECT_ARM, what);
+
+    // A TLP that the first injection would have hit passes untouched
+    send_expect(1, NUM_PORTS - 1, error_tlp(1, NUM_PORTS - 1));
+    wait_quiet(100);
+    check_arrivals($sformatf("%s, the replaced injection's TLP", what));
+    check_contain(0, what);
+    expect_inject(INJECT_ARM, INJECT_ARM, $sformatf("%s, after a TLP it does not name", what));
+
+    tlp = error_tlp(0, 2);
+    cm_parity_mark(0, tlp.dw, tlp.ndw, HOP_EGRESS, KIND_FIRST, error_dword(KIND_FIRST), 1);
+    send(0, tlp);
+    wait_outcome();
+    cm_parity_settle(cycle);
+    check_outcome(KIND_FIRST, what);
+    expect_inject(INJECT_ARM, 0, what);
+    parity_count[HOP_EGRESS][1]++;
+    for (int hop = 0; hop < 3; hop++) check_counters(hop, what);
+    clear_internal_error(what);
+  endtask
+
+  // PAR_REFUSED: a port that does not exist (hop 3 in the large build, where every
+  // port value exists) arms nothing and drops an armed injection
+  task automatic test_par_refused();
+    string what;
+    int bad_port;
+    int bad_hop;
+    bad_port = (NUM_PORTS == 4) ? NO_PORT : 1;
+    bad_hop = (NUM_PORTS == 4) ? HOP_XBAR_IN : 3;
+    tx_log_enable = 1'b1;
+    what = $sformatf("injection at hop %0d of port %0d over an armed one", bad_hop, bad_port);
+    note_phase(what);
+    arm_injection(HOP_XBAR_OUT, KIND_HEADER, 1);
+    expect_inject(INJECT_ARM | INJECT_REFUSED, INJECT_ARM, what);
+    arm_injection(bad_hop, KIND_HEADER, bad_port);
+    expect_inject(INJECT_ARM | INJECT_REFUSED, INJECT_REFUSED, what);
+
+    // Nothing is injected: every port sends to every other
+    for (int source = 0; source < NUM_PORTS; source++) begin
+      for (int dest = 0; dest < NUM_PORTS; dest++) begin
+        if (dest != source) send_expect(source, dest, error_tlp(source, dest));
+      end
+    end
+    wait_quiet(200);
+    check_arrivals(what);
+    for (int hop = 0; hop < 3; hop++) check_counters(hop, what);
+    check_contain(0, what);
+    if (fault !== 1'b0) tb_error($sformatf("%s: fault high", what));
+
+    note_phase("INJECT_REFUSED kept by a write with INJECT_ARM low, cleared by one that arms");
+    apb_write(reg_address(0, REG_INJECT), HOP_EGRESS | KIND_FIRST << 2 | 2 << 4);
+    expect_inject(INJECT_ARM | INJECT_REFUSED, INJECT_REFUSED, "a write with INJECT_ARM low");
+    arm_injection(HOP_EGRESS, KIND_FIRST, 2);
+    expect_inject(INJECT_ARM | INJECT_REFUSED, INJECT_ARM, "a write that arms");
+    begin
+      tlp_t tlp;
+      tlp = error_tlp(0, 2);
+      cm_parity_mark(0, tlp.dw, tlp.ndw, HOP_EGRESS, KIND_FIRST, error_dword(KIND_FIRST), 1);
+      send(0, tlp);
+      wait_outcome();
+      cm_parity_settle(cycle);
+      check_outcome(KIND_FIRST, "the injection armed after a refusal");
+      parity_count[HOP_EGRESS][1]++;
+      check_counters(HOP_EGRESS, "the injection armed after a refusal");
+    end
+    clear_internal_error(what);
+  endtask
+
   // Link partner knobs set before the bring-up
   function automatic void setup_error_test();
     case (test_name)
@@ -681,6 +942,10 @@
         partner_credit[NUM_PORTS-1][0][FC_PH] = 4;
         partner_credit[NUM_PORTS-1][0][FC_PD] = 64;
         credit_loop[NUM_PORTS-1] = 400;
+      end
+      "par_local": begin
+        partner_credit[1][0][FC_CPLH] = 0;
+        credit_hold[1] = 1'b1;
       end
       "par_ram": begin
         partner_credit[2][0][FC_PH] = 0;
