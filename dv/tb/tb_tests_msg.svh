@@ -79,6 +79,10 @@
   endtask
 
   function automatic void setup_msg_test();
+    if (test_name == "pme_owed") begin
+      partner_credit[0][0][FC_PH] = 0;
+      credit_hold[0] = 1'b1;
+    end
     if (test_name == "aer_log") begin
       partner_credit[1][1][FC_PH] = 0;
       partner_credit[1][1][FC_PD] = 0;
@@ -538,4 +542,126 @@
     settle_messages("second answer from a port that has answered");
     send(last, make_msg(ROUTE_GATHERED, MSG_PME_TO_ACK, 0, endpoint_id(last), 0, 0, 0, 0));
     settle_messages("the last port answers late");
+  endtask
+
+  // PME SAMPLE: the ports waited for are those reported up in the cycle of the
+  // PME_Turn_Off's last beat. A port whose link leaves the down state at cycle u, with
+  // nothing held for it, is reported up from cycle u + 10.
+  localparam int REPORT_AFTER_LINK = 10;
+
+  function automatic tlp_t turn_off();
+    return make_msg(ROUTE_BROADCAST, MSG_PME_TURN_OFF, 0, ROOT_ID, 0, 0, 0, 0);
+  endfunction
+
+  // Sends a PME_Turn_Off whose beat is taken at cycle due or just after, returns that cycle
+  task automatic turn_off_at(input longint due, output longint taken);
+    longint sop_before;
+    sop_before = rx_last_sop[0];
+    rx_hold[0] = 1'b1;
+    send(0, turn_off());
+    while (cycle < due - 1) @(negedge clk);
+    rx_hold[0] = 1'b0;
+    while (rx_last_sop[0] == sop_before) @(negedge clk);
+    taken = rx_last_sop[0];
+  endtask
+
+  task automatic expect_acks(input int earlier, input int expected, input int timeout, input string what);
+    longint start;
+    start = cycle;
+    while (acks_upstream() - earlier < expected && cycle - start < timeout) @(negedge clk);
+    repeat (200) @(negedge clk);
+    if (acks_upstream() - earlier != expected) begin
+      tb_error($sformatf("%s: %0d PME_TO_Ack at port 0, expected %0d", what, acks_upstream() - earlier, expected));
+    end
+  endtask
+
+  task automatic test_pme_sample();
+    int last;
+    last = NUM_PORTS - 1;
+    tx_log_enable = 1'b1;
+    wake_all();
+    for (int port = 1; port < NUM_PORTS; port++) pme_answer_max[port] = 20;
+
+    for (int round = 0; round < 4; round++) begin
+      int earlier;
+      longint up;
+      longint due;
+      longint taken;
+      bit waited;
+      string what;
+      // The turn-off's last beat 4 or 3 cycles before the report, or 3 or 4 cycles after it
+      due = (round < 2) ? -4 + round : 3 + round - 2;
+      what = $sformatf("port %0d reported up %0d cycles %s the PME_Turn_Off's last beat", last, (due < 0) ? -due : due,
+                       (due < 0) ? "after" : "before");
+      note_phase(what);
+      for (int port = 1; port < last; port++) pme_answer[port] = 1'b1;
+      pme_answer[last] = 1'b0;
+      link_hold_down[last] = 1'b1;
+      wait_link(last, LINK_DOWN);
+      repeat (100) @(negedge clk);
+      link_hold_down[last] = 1'b0;
+      while (link_state[last] == LINK_DOWN) @(negedge clk);
+      up = cycle;
+      earlier = acks_upstream();
+      turn_off_at(up + REPORT_AFTER_LINK + due, taken);
+      waited = taken >= up + REPORT_AFTER_LINK;
+      $display("[%0d] %s: link left 0 at cycle %0d, turn-off taken at %0d, port %0d %s", cycle, what, up, taken, last,
+               waited ? "waited for" : "not waited for");
+      if (taken - (up + REPORT_AFTER_LINK) >= -1 && taken - (up + REPORT_AFTER_LINK) <= 0) begin
+        tb_error($sformatf("%s: the turn-off was taken at cycle %0d, too close to the report to tell", what, taken));
+      end
+      expect_acks(earlier, waited ? 0 : 1, 2000, what);
+      if (waited) begin
+        // The silent port answers by going down
+        link_hold_down[last] = 1'b1;
+        wait_link(last, LINK_DOWN);
+        expect_acks(earlier, 1, 2000, $sformatf("%s, then its link down", what));
+        link_hold_down[last] = 1'b0;
+        wait_link(last, LINK_L0);
+      end
+      wake_port(last);
+      settle_messages(what);
+    end
+
+    note_phase("a silent port goes down 2 cycles after the turn-off's last beat");
+    begin
+      int earlier;
+      longint taken;
+      earlier = acks_upstream();
+      pme_answer[last] = 1'b0;
+      turn_off_at(cycle + 4, taken);
+      while (cycle < taken + 1) @(negedge clk);
+      link_hold_down[last] = 1'b1;
+      wait_link(last, LINK_DOWN);
+      expect_acks(earlier, 1, 2000, "silent port down just after the turn-off");
+      link_hold_down[last] = 1'b0;
+      wait_link(last, LINK_L0);
+      wake_port(last);
+    end
+    settle_messages("pme_sample end");
+  endtask
+
+  // PME OWED: with every downstream link down each PME_Turn_Off ends its wait at once.
+  // Port 0's partner gives no posted credit, so the answers stay owed: N - 1 of them
+  // are answered and the N-th PME_Turn_Off gets no answer of its own.
+  task automatic test_pme_owed();
+    int earlier;
+    tx_log_enable = 1'b1;
+    for (int port = 1; port < NUM_PORTS; port++) link_hold_down[port] = 1'b1;
+    for (int port = 1; port < NUM_PORTS; port++) wait_link(port, LINK_DOWN);
+    repeat (50) @(negedge clk);
+    earlier = acks_upstream();
+    for (int round = 0; round < NUM_PORTS; round++) begin
+      note_phase($sformatf("PME_Turn_Off %0d of %0d with no downstream port up", round + 1, NUM_PORTS));
+      send(0, turn_off());
+      repeat (100) @(negedge clk);
+    end
+    if (acks_upstream() != earlier) tb_error("pme_owed: a PME_TO_Ack left without posted credit");
+    note_phase("posted credit returns");
+    partner_grant[0][0][FC_PH] += 2 * NUM_PORTS;
+    expect_acks(earlier, NUM_PORTS - 1, 2000, "answers owed");
+    for (int port = 1; port < NUM_PORTS; port++) link_hold_down[port] = 1'b0;
+    for (int port = 1; port < NUM_PORTS; port++) wait_link(port, LINK_L0);
+    wake_all();
+    settle_messages("pme_owed end");
   endtask
