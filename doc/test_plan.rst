@@ -139,6 +139,18 @@ sched_regs         an APB write and a configuration write from the link
                    and on LINK_RATE, with the APB access swept over 32 cycles;
                    every outcome must be that of one order of the two; and a
                    selection of N, which reads as zero and ignores writes
+sched_tc_slots     egress 0 has a TC7 slot and a TC6 slot 250 ns apart, both
+                   for port 4 (port 2 in the small build), which sends a TC7
+                   write and then a TC6 write just after the TC7 slot ends;
+                   the TC6 write must start in the TC6 slot that opens next,
+                   within 8 cycles of jitter (review R5), 8 rounds
+sched_tc_guard     egress 3 has a 60 ns slot for ingress 1 with TCs 5 and 6,
+                   followed at once by a slot for port 2, and a 150 ns TC6
+                   slot later; a 512-byte TC6 write and a short TC5 write
+                   arrive in the gap before the short slot, the TC5 write
+                   must start in it within 8 cycles of jitter and the TC6
+                   write in its own slot, and no TLP may overlap a slot that
+                   does not admit it (review DR17), 8 rounds
 ================== ==========================================================
 
 For every TLP that leaves an egress with ENABLE set, the model checks the
@@ -156,6 +168,13 @@ following.
   first cycle, its first header beat in plus 14 cycles (the latency target)
   and the cycle after the previous TLP on the egress, to its own first beat.
   A start ahead of the slot's first cycle counts as jitter too.
+
+``sched_tc_slots`` and ``sched_tc_guard`` expect VC1 queues kept per TC, with
+the oldest eligible TC head offered and a head that the guard band refuses
+giving way to the next, as the architecture now has them. The rules for
+software in the specification still say that a waiting VC1 TLP holds every
+later VC1 TLP of its ingress, class and egress, so both tests check ahead of
+the specification until its text follows.
 
 A TLP starts in the cycle in which the TX pins take its first beat. The
 register port serves an APB access in the cycle after its setup cycle, so a
@@ -197,6 +216,13 @@ port must keep ``tx_valid`` low from a few cycles after its link goes down
 until 8 cycles after ``link_state`` leaves 0, and new TLPs are sent to it
 only 300 cycles after its return, once it can be reported up.
 
+A nullified TLP that no record of the model explains is accepted only when
+a core or hot reset, or the link of its egress or of the port that sent it,
+went down from 32 cycles before its first beat to its last beat, because a
+link reset request shows at the pins only once the link is down. The port
+that sent it is found from the bus of its requester ID (completer ID of a
+completion).
+
 A TLP that a downstream port received whole before its link went down may
 leave whole and good, end nullified or be discarded, however long after the
 link went down it reaches its egress. A TLP cut short by the link going down
@@ -222,6 +248,11 @@ drains whatever it holds for the port. The 2,048 cycles are the testbench's
 own bound, several times the 300 cycles after which the link-down tests send
 to a returned port. A test that keeps TLPs for a returned port in the switch
 for longer must wait for the port's first TLP before it counts on delivery.
+
+The specification gives no bound either on the UR completions of a flush to
+a port whose partner takes TLPs, and says only that another partner holding
+``tx_ready`` low must not delay them. ``flush_isolate`` uses the testbench's
+1,000 cycles (``FLUSH_UR_BOUND``) from the link going down.
 
 =================== ========================================================
 test                stimulus
@@ -272,6 +303,18 @@ order_bcast_lag     broadcast, posted write, broadcast, posted write, with
 order_ido_summary   two posted TLPs with different requester IDs, then an
                     IDO read or completion with the ID of the first or the
                     second, while the egress has no posted credit
+flush_isolate       port 1's partner holds ``tx_ready`` low and gives no
+                    completion credit while port 2, whose partner gives no
+                    NPH credit, goes down with eight reads from port 1 and
+                    then four from port 3 queued to it; port 3's UR
+                    completions must all arrive within 1,000 cycles of the
+                    link going down, 3 rounds
+flush_backlog       port 2 is down and port 1's partner reads from it for
+                    6,000 cycles with ``tx_ready`` low; no completion may be
+                    lost and no credit overrun, and after port 2's link
+                    returns a write from port 3 must reach it within 2,048
+                    cycles while port 1 still holds ``tx_ready`` low (review
+                    DR20)
 =================== ========================================================
 
 Egress buffer and matching cases
@@ -347,6 +390,12 @@ contains its ingress port, a first-beat payload error forwards it with EP
 0, FAULT, INJECT_ARM and the hop's counter, with a window from the TLP's
 arrival until the outcome shows.
 
+A hot reset keeps the model's open changes of the sticky and safety
+registers. An injected TLP that a hot reset meets may have been found or
+not, so the model leaves the hop's counters open until an APB write clears
+them, and ``par_hot_reset`` checks that the injection register, the counter,
+CONTAIN and FAULT agree.
+
 While a port is contained the model expects none of its TLPs to leave and no
 completion for them. The TLPs it sent before the containment, and those that
 arrive from the containment until 4 cycles after the release's ``pready``,
@@ -381,9 +430,15 @@ A message that leaves at port 0 is then checked as follows.
 - A PME_TO_Ack needs a wait that ended before its first beat, and each ended
   wait needs exactly one.
 
-Errors recorded while an enable, mask or severity bit that decides the
-message is being written may go either way, and an Assert_INTx received by a
-port that may not yet be reported up may be dropped. The tests keep register
+An error recorded while a write of an enable, mask or severity bit that
+decides its message may have been served, from the eop of its cause to the
+latest cycle the model gives its recording, may send the message or not.
+An Assert_INTx received by a port that may not yet be reported up may be
+dropped. The ports a PME_Turn_Off waits for are taken in the cycle of its
+last beat: a port whose link returned less than 10 cycles before is not
+waited for, and one that returned earlier but has sent no TLP since may be.
+An answer is owed until its PME_TO_Ack starts at port 0's pins, and a wait
+that ends while N - 1 are owed gets none. The tests keep register
 writes away from errors, and send to each downstream port first so that the
 model sees it reported up. A message still owed counts as a TLP outstanding
 at port 0, so the drain waits for it.
@@ -456,6 +511,40 @@ pme_gather       PME_Turn_Off with every partner answering after 1 to 400
                  then goes down, with no downstream port up, a second
                  PME_Turn_Off while the switch waits, and PME_TO_Ack sent
                  while the switch does not wait and twice by one port
+par_local        a header error injected at the crossbar output on the UR
+                 completion of a read that port 1 sent to its own window,
+                 held on port 1's completion credit until the model knows
+                 it; the completion is dropped, counted and logged in
+                 function 0 with FAULT, and CONTAIN stays 0
+par_hot_reset    a header error contains port 1, then a hot reset, after
+                 which CONTAIN, the counter and FAULT still hold and port
+                 1's TLPs are discarded until the release; then a one-beat
+                 TLP with an injected header error and a hot reset 0 to 15
+                 cycles after its first beat, where INJECT_ARM, the
+                 counter, the CONTAIN bit and FAULT must all show the error
+                 found or all show it not made
+par_count        256 first-beat payload injections at egress 1 in a row,
+                 the counter checked every 64; ``+PAR_COUNT=65540`` runs
+                 to the 0xFFFF saturation, about 1.6 million cycles, which
+                 CI does not run
+par_rearm        an injection at the crossbar input of port 1 replaced by
+                 one at egress 2 before any TLP passes; a TLP from port 1
+                 leaves good and the one to egress 2 leaves poisoned
+par_refused      an armed injection, then a write naming port 5 (hop 3 in
+                 the large build); INJECT_ARM reads 0 and INJECT_REFUSED 1,
+                 every port sends to every other with nothing injected, a
+                 write with INJECT_ARM low keeps INJECT_REFUSED and one that
+                 arms clears it
+pme_sample       port 3's link returns and a PME_Turn_Off's last beat is
+                 taken 4 or 3 cycles before port 3 is reported up (10
+                 cycles after its link leaves the down state), so only
+                 the answering ports are waited for, or 3 or 4 cycles
+                 after, so the silent port 3 is waited for until its link
+                 goes down; and a silent port that goes down 2 cycles
+                 after the last beat
+pme_owed         every downstream link down and no posted credit from port
+                 0's partner; N PME_Turn_Off each end their wait at once,
+                 and once the credit returns exactly N - 1 PME_TO_Ack leave
 ================ ==========================================================
 
 Unit tests
@@ -639,8 +728,6 @@ Planned
 These cases are not yet tests. Each becomes a top-level test when the part
 it needs lands.
 
-- Two TCs on VC1 from one ingress to one egress, each with its own slot
-  (review R5).
 - A cancel in the cycle of the swap (review R6).
 - Parity injection at each hop, header and payload, first and later beat; a
   header error after cut-through has begun; containment and release.

@@ -2051,7 +2051,7 @@ module tb_tests
         credit_hold[NUM_PORTS-1] = 1'b1;
       end
       "schedule", "sched_swap", "sched_commit", "sched_cross", "sched_slow_ingress", "sched_lead", "sched_backlog",
-      "wrr", "sched_regs":
+      "wrr", "sched_regs", "sched_tc_slots", "sched_tc_guard":
       setup_sched_test();
       default: ;
     endcase
@@ -2116,6 +2116,17 @@ module tb_tests
       "err_msg": test_err_msg();
       "intx": test_intx();
       "pme_gather": test_pme_gather();
+      "sched_tc_slots": test_sched_tc_slots();
+      "sched_tc_guard": test_sched_tc_guard();
+      "flush_isolate": test_flush_isolate();
+      "flush_backlog": test_flush_backlog();
+      "par_local": test_par_local();
+      "par_hot_reset": test_par_hot_reset();
+      "par_count": test_par_count();
+      "par_rearm": test_par_rearm();
+      "par_refused": test_par_refused();
+      "pme_sample": test_pme_sample();
+      "pme_owed": test_pme_owed();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask
