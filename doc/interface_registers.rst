@@ -409,7 +409,9 @@ the report reaches configuration space. Whether the AER registers log such
 an error and whether an error message is sent for it is free. Whether a TLP
 received before a hot reset reaches the hop of an injection armed for it
 before the reset discards it is also free. When it does not, nothing is
-counted and the injection stays armed.
+counted and the injection stays armed. When the injection is made and the
+reset discards the TLP before a check finds the error, INJECT_ARM is clear
+and nothing is counted.
 
 The parity error counters count TLPs, each once at the hop that finds its
 error: as a header error when its first beat has one, and as a payload error

@@ -665,9 +665,10 @@ message to the entry is the point at which it is made.
   leaves the set when a PME_TO_Ack arrives from it or when it stops being
   reported up. An empty set adds one to a count of PME_TO_Ack owed upstream,
   so a PME_Turn_Off with no port up is answered one cycle later. A second
-  PME_Turn_Off reloads the set. The count stops at ``NUM_PORTS - 1``, which
-  only a root complex that repeats PME_Turn_Off without waiting for its
-  answers can reach.
+  PME_Turn_Off reloads the set. The count, with the one answer that the
+  local source may hold, stops at ``NUM_PORTS - 1``, which only a root
+  complex that repeats PME_Turn_Off without waiting for its answers can
+  reach.
 - The cue reaches the gather 5 cycles (``TURN_OFF_LAG``) after the
   PME_Turn_Off's last beat was at the pins: the receive pipeline to the
   enqueue, and the cue register. The set is loaded with the ports that were

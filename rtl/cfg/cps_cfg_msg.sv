@@ -142,6 +142,8 @@ module cps_cfg_msg
   logic                 gathered;
   logic [ACK_CNT_W-1:0] ack_count_q;  // PME_TO_Ack owed upstream
   logic                 ack_taken;
+  logic                 ack_handed_q;  // one handed to the local source that has not left
+  logic                 ack_room;
   logic [NUM_PORTS-1:1] up_since_q[TURN_OFF_LAG];  // up in every cycle since the PME_Turn_Off was at the pins
 
   // The cue comes TURN_OFF_LAG cycles after the PME_Turn_Off's last beat was at the pins, and the
@@ -162,12 +164,14 @@ module cps_cfg_msg
   assign remaining = wait_q & port_up[NUM_PORTS-1:1] & ~rx_ack;
   assign gathered  = waiting_q && !turn_off && remaining == '0;
   assign ack_taken = handoff && pick[ACK_REQ];
+  assign ack_room  = (ACK_CNT_W + 1)'(ack_count_q) + (ACK_CNT_W + 1)'(ack_handed_q) < (ACK_CNT_W + 1)'(NUM_PORTS - 1);
 
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin
-      waiting_q   <= 1'b0;
-      wait_q      <= '0;
-      ack_count_q <= '0;
+      waiting_q    <= 1'b0;
+      wait_q       <= '0;
+      ack_count_q  <= '0;
+      ack_handed_q <= 1'b0;
     end else begin
       if (turn_off) begin
         waiting_q <= 1'b1;
@@ -179,10 +183,13 @@ module cps_cfg_msg
         end
       end
 
-      if (gathered && !ack_taken && ack_count_q != ACK_CNT_W'(NUM_PORTS - 1)) begin
-        ack_count_q <= ack_count_q + ACK_CNT_W'(1);
-      end else if (ack_taken && !gathered) begin
-        ack_count_q <= ack_count_q - ACK_CNT_W'(1);
+      // An answer beyond the owed ones that can be held is dropped. The local source holds one
+      // message, and it leaves once the source is ready again.
+      ack_count_q <= ack_count_q + ACK_CNT_W'(gathered && ack_room) - ACK_CNT_W'(ack_taken);
+      if (handoff) begin
+        ack_handed_q <= pick[ACK_REQ];
+      end else if (msg_ready) begin
+        ack_handed_q <= 1'b0;
       end
     end
   end
