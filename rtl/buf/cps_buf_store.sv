@@ -362,39 +362,40 @@ module cps_buf_store
 
   // FREE LISTS
   // A store-and-forward TLP that ends nullified or in error gives back its
-  // head entry and cells by rewinding both lists to its sop.
+  // head entry and cells at once, because the partner reuses the credits of
+  // a nullified TLP straight away and no spare covers it.
   cps_buf_free #(
-      .DEPTH(ENTRIES)
+      .DEPTH  (ENTRIES),
+      .RETURNS(3),
+      .REWIND (1'b0)
   ) u_head_free (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pop         (head_alloc),
-      .pop_index   (head_free_index),
-      .count       (head_free_count),
-      .empty       (head_free_empty),
-      .push_a      (tlp_free_valid),
-      .push_a_index(tlp_free_entry),
-      .push_b      (kill_valid),
-      .push_b_index(kill_entry),
-      .mark        (head_alloc),
-      .rewind      (drop_at_eop)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pop       (head_alloc),
+      .pop_index (head_free_index),
+      .count     (head_free_count),
+      .empty     (head_free_empty),
+      .push      ({drop_at_eop, kill_valid, tlp_free_valid}),
+      .push_index({open_entry, kill_entry, tlp_free_entry}),
+      .mark      (1'b0),
+      .rewind    (1'b0)
   );
 
   cps_buf_free #(
-      .DEPTH(CELLS)
+      .DEPTH  (CELLS),
+      .RETURNS(2),
+      .REWIND (1'b1)
   ) u_cell_free (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pop         (cell_alloc),
-      .pop_index   (cell_new),
-      .count       (cell_free_count),
-      .empty       (cell_free_empty),
-      .push_a      (cell_free_valid),
-      .push_a_index(cell_free_index),
-      .push_b      (walk_push),
-      .push_b_index(walk_cell),
-      .mark        (head_alloc),
-      .rewind      (drop_at_eop)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pop       (cell_alloc),
+      .pop_index (cell_new),
+      .count     (cell_free_count),
+      .empty     (cell_free_empty),
+      .push      ({walk_push, cell_free_valid}),
+      .push_index({walk_cell, cell_free_index}),
+      .mark      (head_alloc),
+      .rewind    (drop_at_eop)
   );
 
   // KILLED TLP WALKER
