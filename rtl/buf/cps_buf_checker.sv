@@ -49,6 +49,25 @@ module cps_buf_checker
     input logic [ CELL_W-1:0] walk_cell,
     input logic [SPARE_W-1:0] spare_count,
 
+    // FREE BITMAPS
+    input logic [ENTRIES-1:0]              head_free_map,
+    input logic                            head_pick_valid,
+    input logic [ENTRY_W-1:0]              head_pick_index,
+    input logic [        2:0]              head_push,
+    input logic [        2:0][ENTRY_W-1:0] head_push_index,
+    input logic [  CELLS-1:0]              cell_free_map,
+    input logic                            cell_pick_valid,
+    input logic [ CELL_W-1:0]              cell_pick_index,
+    input logic [  CELLS-1:0]              cell_taken_map,
+    input logic [        1:0]              cell_push,
+    input logic [        1:0][ CELL_W-1:0] cell_push_index,
+    input logic                            cell_rewind,
+    input logic                            cell_mark,
+    input logic [ CELL_W-1:0]              cell_new,
+    input logic [ENTRY_W-1:0]              open_entry,
+    input logic                            kill_valid,
+    input logic [ENTRY_W-1:0]              kill_entry,
+
     // STORE ACCESS
     input logic               read_phase,
     input logic               cell_write,
@@ -209,6 +228,145 @@ module cps_buf_checker
   a_spare_bound :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(spare_count) <= SPARES)
   else $error("cps_buf: more spares free than exist");
+
+  // FREE BITMAPS
+  // A shadow of which TLP holds each cell and entry follows every pop and
+  // return, so that a cell on the bitmap and held, or on neither, is caught
+  // in the cycle it happens.
+  localparam int NO_HOLDER = -1;
+
+  int          cell_holder        [  CELLS];
+  bit          entry_held         [ENTRIES];
+  int          walk_entry;
+  int          cell_map_errors;
+  int          entry_map_errors;
+  logic        cell_holder_fault;
+  logic        entry_holder_fault;
+  logic        cell_pick_on_map;
+  logic        head_pick_on_map;
+  logic [31:0] cell_population;
+  logic [31:0] head_population;
+
+  always @(posedge clk) begin
+    cell_holder_fault  <= 1'b0;
+    entry_holder_fault <= 1'b0;
+    if (!rst_n) begin
+      for (int index = 0; index < CELLS; index++) cell_holder[index] <= NO_HOLDER;
+      for (int entry = 0; entry < ENTRIES; entry++) entry_held[entry] <= 1'b0;
+      walk_entry <= NO_HOLDER;
+    end else begin
+      // Cell returns and the rewind
+      for (int port = 0; port < 2; port++) begin
+        if (cell_push[port]) begin
+          if (cell_holder[cell_push_index[port]] == NO_HOLDER) begin
+            cell_holder_fault <= 1'b1;
+            $error("cps_buf: cell %0d returned while free", cell_push_index[port]);
+          end else if (port == 1 && cell_holder[cell_push_index[port]] != walk_entry) begin
+            cell_holder_fault <= 1'b1;
+            $error("cps_buf: walker returns cell %0d of entry %0d while walking entry %0d", cell_push_index[port],
+                   cell_holder[cell_push_index[port]], walk_entry);
+          end
+          cell_holder[cell_push_index[port]] <= NO_HOLDER;
+        end
+      end
+      if (cell_rewind) begin
+        for (int index = 0; index < CELLS; index++) begin
+          if (cell_taken_map[index]) begin
+            if (cell_holder[index] != int'(open_entry)) begin
+              cell_holder_fault <= 1'b1;
+              $error("cps_buf: rewind returns cell %0d held by %0d, not the open entry %0d", index, cell_holder[index],
+                     open_entry);
+            end
+            cell_holder[index] <= NO_HOLDER;
+          end
+        end
+      end
+
+      // Cell pop
+      if (cell_alloc) begin
+        if (cell_holder[cell_new] != NO_HOLDER) begin
+          cell_holder_fault <= 1'b1;
+          $error("cps_buf: cell %0d taken while entry %0d holds it", cell_new, cell_holder[cell_new]);
+        end
+        cell_holder[cell_new] <= int'(open_entry);
+      end
+
+      // Entry returns and pop
+      for (int port = 0; port < 3; port++) begin
+        if (head_push[port]) begin
+          if (!entry_held[head_push_index[port]]) begin
+            entry_holder_fault <= 1'b1;
+            $error("cps_buf: entry %0d returned while free", head_push_index[port]);
+          end
+          entry_held[head_push_index[port]] <= 1'b0;
+        end
+      end
+      if (head_alloc) begin
+        if (entry_held[head_pick_index]) begin
+          entry_holder_fault <= 1'b1;
+          $error("cps_buf: entry %0d taken while held", head_pick_index);
+        end
+        entry_held[head_pick_index] <= 1'b1;
+      end
+      if (kill_valid) begin
+        walk_entry <= int'(kill_entry);
+      end
+    end
+  end
+
+  // Every cell and entry is on its bitmap, offered as the pick, or held, and only one of them
+  always_comb begin
+    cell_map_errors = 0;
+    cell_population = '0;
+    for (int index = 0; index < CELLS; index++) begin
+      cell_population = cell_population + 32'(cell_free_map[index]);
+      if ((cell_free_map[index] || (cell_pick_valid && cell_pick_index == CELL_W'(index)))
+          == (cell_holder[index] != NO_HOLDER)) begin
+        cell_map_errors++;
+      end
+    end
+    entry_map_errors = 0;
+    head_population  = '0;
+    for (int entry = 0; entry < ENTRIES; entry++) begin
+      head_population = head_population + 32'(head_free_map[entry]);
+      if ((head_free_map[entry] || (head_pick_valid && head_pick_index == ENTRY_W'(entry))) == entry_held[entry]) begin
+        entry_map_errors++;
+      end
+    end
+  end
+
+  assign cell_pick_on_map = cell_pick_valid && cell_free_map[cell_pick_index];
+  assign head_pick_on_map = head_pick_valid && head_free_map[head_pick_index];
+
+  a_cell_free_or_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cell_map_errors == 0 && !cell_holder_fault)
+  else $error("cps_buf: %0d cells both free and held or neither", $sampled(cell_map_errors));
+
+  a_entry_free_or_held :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) entry_map_errors == 0 && !entry_holder_fault)
+  else $error("cps_buf: %0d head entries both free and held or neither", $sampled(entry_map_errors));
+
+  a_cell_count_population :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      32'(cell_free_count) == cell_population + 32'(cell_pick_valid))
+  else $error("cps_buf: cell free count %0d, bitmap holds %0d", $sampled(cell_free_count), $sampled(cell_population));
+
+  a_head_count_population :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      32'(head_free_count) == head_population + 32'(head_pick_valid))
+  else $error("cps_buf: head free count %0d, bitmap holds %0d", $sampled(head_free_count), $sampled(head_population));
+
+  a_cell_pick_off_map :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !cell_pick_on_map)
+  else $error("cps_buf: offered cell still on the free bitmap");
+
+  a_head_pick_off_map :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !head_pick_on_map)
+  else $error("cps_buf: offered entry still on the free bitmap");
+
+  a_rewind_without_pop :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cell_rewind |-> !cell_alloc && !cell_mark)
+  else $error("cps_buf: cell taken or marked in the cycle of a rewind");
 
   a_walk_after_write :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_push |-> !(pend_valid && pend_cell == walk_cell))
