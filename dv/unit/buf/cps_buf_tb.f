@@ -20,4 +20,5 @@ rtl/buf/cps_buf.sv
 rtl/buf/cps_buf_checker.sv
 rtl/buf/cps_buf_bind.sv
 dv/unit/buf/ram_deep_harness.sv
+dv/unit/buf/free_list_harness.sv
 dv/unit/buf/cps_buf_tb.sv

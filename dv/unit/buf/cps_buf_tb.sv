@@ -35,6 +35,8 @@ module cps_buf_tb;
     int          entry;
     int          head_since;                 // first cycle it shows at its queue head
     int          copies_done;
+    int          cells;                      // data store cells taken so far
+    int          released_at;                // first cycle its cells count as free, -1 while held
     tlp_state_e  state;
   } tlp_t;
 
@@ -255,6 +257,8 @@ module cps_buf_tb;
   int                            stat_aborted;
   int                            stat_bcast_copies;
   int                            stat_stall_cycles;
+  int                            stat_cell_checks;
+  int                            stat_fewest_free                                        [NUM_VC];
   int                            last_progress;
   int                            first_out_cycle;
   int                            last_out_cycle;
@@ -350,6 +354,8 @@ module cps_buf_tb;
     tlps[id].entry = -1;
     tlps[id].head_since = -1;
     tlps[id].copies_done = 0;
+    tlps[id].cells = 0;
+    tlps[id].released_at = -1;
     tlps[id].state = TLP_NEW;
   endfunction
 
@@ -461,6 +467,59 @@ module cps_buf_tb;
       ing.end_vc <= tlps[id].vc;
       ing.end_status <= tlps[id].status;
     end
+  endtask
+
+  // CELL CONSERVATION
+  // Beat 2k+1 of a TLP takes a cell, except the end beat of a store-and-forward
+  // TLP that is dropped there. Cells come back one cycle after a drop, by the
+  // second cycle after the last beat leaves, and one a cycle after a killed
+  // TLP's pop. A cell of a TLP that no stream has taken yet cannot be free, and
+  // every cell not held by the reference must be free, so the store's free
+  // count plus the cells held always make up the whole store.
+  int holding[NUM_VC][$];
+
+  task automatic take_cell(input int id, input int beat);
+    bit dropped_here;
+    dropped_here = event_end && event_end_id == id && !tlps[id].cut && tlps[id].status != END_GOOD;
+    if (beat % 2 == 1 && !dropped_here) begin
+      if (tlps[id].cells == 0) holding[tlps[id].vc].push_back(id);
+      tlps[id].cells++;
+    end
+  endtask
+
+  function automatic int free_cells_of(input int vc);
+    return vc == 0 ? int'(u_buf.g_vc[0].u_vc.u_store.cell_free_count) : int'(u_buf.g_vc[1].u_vc.u_store.cell_free_count);
+  endfunction
+
+  task automatic check_cells();
+    int firm;
+    int held;
+    int free;
+    int id;
+    int cells;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      cells = vc == 0 ? DATA_CELLS_VC0 : DATA_CELLS_VC1;
+      firm  = 0;
+      held  = 0;
+      for (int i = holding[vc].size() - 1; i >= 0; i--) begin
+        id = holding[vc][i];
+        if (tlps[id].released_at >= 0 && cycle >= tlps[id].released_at) begin
+          holding[vc].delete(i);
+          continue;
+        end
+        held += tlps[id].cells;
+        if (tlps[id].state inside {TLP_WRITING, TLP_QUEUED}) firm += tlps[id].cells;
+      end
+      free = free_cells_of(vc);
+      if (free < stat_fewest_free[vc]) stat_fewest_free[vc] = free;
+      if (free + firm > cells) begin
+        fail($sformatf("vc %0d: %0d cells free while TLPs not yet sent hold %0d of %0d", vc, free, firm, cells));
+      end
+      if (free + held < cells) begin
+        fail($sformatf("vc %0d: %0d cells free and %0d held, %0d lost", vc, free, held, cells - free - held));
+      end
+    end
+    stat_cell_checks++;
   endtask
 
   // VISIBLE QUEUE STATE
@@ -582,6 +641,7 @@ module cps_buf_tb;
       id = event_write_id;
       vc = int'(tlps[id].vc);
       tlps[id].beat_cycle[event_write_beat] = cycle;
+      take_cell(id, event_write_beat);
       if (event_write_beat == 0) begin
         end_here = event_end && event_end_id == id;
         tlps[id].state = TLP_WRITING;
@@ -593,6 +653,7 @@ module cps_buf_tb;
             expect_enq[vc] = id;
           end else begin
             tlps[id].state = TLP_DROPPED;
+            tlps[id].released_at = cycle + 1;
             stat_dropped++;
             if (tlps[id].status == END_ERR) begin
               exp_ret_hdr[vc][tlps[id].desc.cls]++;
@@ -623,6 +684,7 @@ module cps_buf_tb;
         expect_enq[vc] = id;
       end else begin
         tlps[id].state = TLP_DROPPED;
+        tlps[id].released_at = cycle + 1;
         stat_dropped++;
         if (tlps[id].status == END_ERR) begin
           exp_ret_hdr[vc][tlps[id].desc.cls]++;
@@ -729,6 +791,7 @@ module cps_buf_tb;
             fail($sformatf("vc %0d self pop of TLP %0d before it showed killed for %0d cycles", vc, id, KILL_GUARD));
           end
           tlps[id].state = TLP_KILLED;
+          tlps[id].released_at = cycle + 1 + tlps[id].cells;
           stat_killed++;
           entry_owner[vc][tlps[id].entry] = -1;
           if (tlps[id].status == END_ERR) begin
@@ -814,6 +877,7 @@ module cps_buf_tb;
           if (abort_beat) stat_aborted++;
           if (item.last_reader) begin
             tlps[id].state = TLP_DONE;
+            tlps[id].released_at = cycle + 2;
             entry_owner[vc][tlps[id].entry] = -1;
             if (tlps[id].status != END_NULL) begin
               exp_ret_hdr[vc][tlps[id].desc.cls]++;
@@ -874,7 +938,7 @@ module cps_buf_tb;
         spare_back[vc]++;
       end
       ref_spares[vc] += spare_back[vc];
-      spare_back[vc] = freed_spares[vc];
+      spare_back[vc]   = freed_spares[vc];
       freed_spares[vc] = 0;
       if (ref_spares[vc] > spares_of(vc)) begin
         fail($sformatf("vc %0d reference holds %0d spares", vc, ref_spares[vc]));
@@ -1000,6 +1064,8 @@ module cps_buf_tb;
 
   task automatic step();
     if (trace) trace_cycle();
+    check_cells();
+    watch_frees();
     check_heads();
     check_queued();
     process_writes();
@@ -1022,9 +1088,10 @@ module cps_buf_tb;
   task automatic clear_reference();
     for (int vc = 0; vc < NUM_VC; vc++) begin
       for (int list = 0; list < NUM_LISTS; list++) ref_list[vc][list].delete();
-      ref_pending[vc] = '0;
-      ref_spares[vc]  = spares_of(vc);
-      spare_back[vc]  = 0;
+      holding[vc].delete();
+      ref_pending[vc]  = '0;
+      ref_spares[vc]   = spares_of(vc);
+      spare_back[vc]   = 0;
       freed_spares[vc] = 0;
       killed_null[vc].delete();
       killed_err[vc].delete();
@@ -1306,9 +1373,206 @@ module cps_buf_tb;
     check_drained("worst packing");
   endtask
 
+  // DIRECTED FREES
+  // Accepts and the stream's ready are set by hand here, and the store's own
+  // signals only tell whether a sweep reached the case it aims at.
+  int watch_fullest;  // free cells left when the store holds all it can, -1 outside that run
+  int cover_meet_cells;
+  int cover_meet_heads;
+  int cover_fullest_tlp;
+  int cover_fullest_return;
+
+  function automatic int make_directed(input logic vc, input cls_e cls, input int egress, input int len, input bit hdr4,
+                                       input end_status_e status);
+    int id;
+    id = make_fixed(cls, LEN_W'(len), hdr4, 1'b0, status);
+    tlps[id].vc = vc;
+    tlps[id].desc.vc = vc;
+    tlps[id].desc.egress = PORT_W'(egress);
+    tlps[id].desc_par = desc_parity(tlps[id].desc);
+    return id;
+  endfunction
+
+  function automatic void move_to_egress(input int id, input int egress);
+    tlps[id].desc.egress = PORT_W'(egress);
+    tlps[id].desc_par = desc_parity(tlps[id].desc);
+  endfunction
+
+  // An accept of the head of a queue in the cycle after the coming one
+  task automatic inject_accept(input int vc, input int id);
+    accept_t item;
+    item.due = cycle + 1;
+    item.list = list_of(tlps[id].desc.bcast, tlps[id].desc.egress, tlps[id].desc.cls);
+    item.egress = int'(tlps[id].desc.egress);
+    last_due[vc] = item.due;
+    in_flight[vc].push_back(item);
+  endtask
+
+  task automatic run_cycles(input int count);
+    repeat (count) begin
+      @(posedge clk);
+      step();
+      cycle++;
+    end
+  endtask
+
+  task automatic wait_state(input int id, input tlp_state_e state, input bit ended, input string what);
+    int limit;
+    limit = cycle + 2000;
+    while (tlps[id].state != state || (ended && tlps[id].end_cycle < 0)) begin
+      run_cycles(1);
+      if (cycle > limit) $fatal(1, "cps_buf_tb: %s never happened", what);
+    end
+  endtask
+
+  task automatic watch_frees();
+    logic stream_free;
+    logic cell_pop;
+    int   free;
+    stream_free = u_buf.g_vc[1].u_vc.u_store.cell_free_valid;
+    if (stream_free && u_buf.g_vc[1].u_vc.u_store.walk_push && u_buf.g_vc[1].u_vc.u_store.drop_at_eop) begin
+      cover_meet_cells++;
+    end
+    if (u_buf.g_vc[1].u_vc.u_store.tlp_free_valid && u_buf.g_vc[1].u_vc.u_store.kill_valid
+        && u_buf.g_vc[1].u_vc.u_store.drop_at_eop) begin
+      cover_meet_heads++;
+    end
+    cell_pop = u_buf.g_vc[0].u_vc.u_store.cell_alloc;
+    free = int'(u_buf.g_vc[0].u_vc.u_store.cell_free_count);
+    if (watch_fullest >= 0 && cell_pop && free == watch_fullest + 1) begin
+      if (u_buf.g_vc[0].u_vc.u_store.tlp_free_valid) cover_fullest_tlp++;
+      if (u_buf.g_vc[0].u_vc.u_store.cell_free_valid) cover_fullest_return++;
+    end
+  endtask
+
+  // FREES MEETING IN ONE CYCLE
+  // On VC1, with its single spare, a killed TLP holds the spare while its
+  // cells are walked back, so the TLP after it is stored and forwarded and
+  // its nullified end rewinds the cells it took. The stream ends a TLP it
+  // held back at a swept cycle, so that its free meets the walker, the
+  // killed TLP's pop and the rewind.
+  task automatic meet_run(input int drop_beats, input int hold_cycles);
+    int x;
+    int k;
+    int start;
+    apply_reset(2);
+    knob_vc1 = 100;
+    knob_bcast = 0;
+    knob_gap = 0;
+    knob_start = 100;
+    knob_ready = 0;
+    knob_delay = 1;
+    knob_bad = 0;
+    knob_spread = 1'b0;
+    gen_enable = 1'b0;
+    accept_enable = 1'b0;
+    x = make_directed(1'b1, CLS_P, 2, 10 * BEAT_DW - 4, 1'b1, END_GOOD);
+    gen_target = tlp_count;
+    wait_state(x, TLP_QUEUED, 1'b1, "the held TLP's enqueue");
+    inject_accept(1, x);
+    wait_state(x, TLP_STREAM, 1'b0, "the held TLP's accept");
+    start = cycle;
+    k = make_directed(1'b1, CLS_P, 3, 16 * BEAT_DW, 1'b1, END_NULL);
+    void'(make_directed(1'b1, CLS_P, 3, BEAT_DW * drop_beats - 4, 1'b1, END_NULL));
+    gen_target = tlp_count;
+    while (cycle < start + hold_cycles) run_cycles(1);
+    knob_ready = 100;
+    run_until_settled("frees meeting");
+    check_drained("frees meeting");
+    if (!tlps[k].cut) fail("frees meeting: the nullified TLP was not cut through");
+  endtask
+
+  // LAST FREE CELL
+  // VC 0 is filled with the worst packing of its credits while two nullified
+  // cut-through TLPs of the largest size wait behind a stored one, so they
+  // hold both spares and their cells. The largest TLP of the packing comes
+  // last, and a one-cell TLP of the packing is accepted at a swept cycle so
+  // that its free meets the allocation that leaves the store at its fullest.
+  // That is the last free cell wherever the credits and spares add up to the
+  // whole store.
+  task automatic last_cell_run(input int offset, input int skew, output int fullest);
+    int fill[$];
+    int order[$];
+    int held_ids[2];
+    int blocker;
+    int single;
+    int last;
+    int cells;
+    int total;
+    int last_odd;
+    int accept_at;
+    apply_reset(2);
+    knob_vc1 = 0;
+    knob_bcast = 0;
+    knob_gap = 0;
+    knob_start = 100;
+    knob_ready = 100;
+    knob_accept = 100;
+    knob_delay = 1;
+    knob_bad = 0;
+    knob_spread = 1'b0;
+    gen_enable = 1'b0;
+    accept_enable = 1'b0;
+    total = 0;
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      queue_worst_packing(cls, cells);
+      total += cells;
+    end
+    fill = fixed_ids;
+    fixed_ids.delete();
+    blocker = fill[0];
+    single = -1;
+    last = -1;
+    foreach (fill[i]) begin
+      cells = int'(tlps[fill[i]].desc.beats) / 2;
+      if (i == 0 || cells == 0) continue;
+      if (single < 0 || cells < int'(tlps[single].desc.beats) / 2) single = fill[i];
+    end
+    foreach (fill[i]) begin
+      cells = int'(tlps[fill[i]].desc.beats) / 2;
+      if (i == 0 || fill[i] == single) continue;
+      if (last < 0 || cells > int'(tlps[last].desc.beats) / 2) last = fill[i];
+    end
+    move_to_egress(single, 2);
+    for (int i = 0; i < 2; i++) begin
+      held_ids[i] = make_fixed(CLS_P, LEN_W'(MAX_PAYLOAD_DW), 1'b1, 1'b1, END_NULL);
+      total += int'(tlps[held_ids[i]].desc.beats) / 2;
+    end
+    fixed_ids.delete();
+    order = {blocker, held_ids[0], held_ids[1], single};
+    foreach (fill[i]) begin
+      if (!(fill[i] inside {blocker, single, last})) order.push_back(fill[i]);
+    end
+    fixed_ids = order;
+    gen_target = tlp_count;
+    fullest = DATA_CELLS_VC0 - total;
+    watch_fullest = fullest;
+
+    // The skew moves the last TLP against the data store's read cycles
+    while (fixed_ids.size() != 0 || pending_id >= 0 || drive_id >= 0) run_cycles(1);
+    run_cycles(skew);
+    fixed_ids.push_back(last);
+
+    wait_state(last, TLP_WRITING, 1'b0, "the last TLP's sop");
+    last_odd = int'(tlps[last].desc.beats) - 1;
+    if (last_odd % 2 == 0) last_odd--;
+    accept_at = tlps[last].beat_cycle[0] + last_odd + offset;
+    while (cycle + 1 < accept_at) run_cycles(1);
+    inject_accept(0, single);
+    run_cycles(8);
+    watch_fullest = -1;
+    accept_enable = 1'b1;
+    run_until_settled("last free cell");
+    check_drained("last free cell");
+    for (int i = 0; i < 2; i++) begin
+      if (!tlps[held_ids[i]].cut) fail("last free cell: a nullified TLP was not cut through");
+    end
+  endtask
+
   // TEST SEQUENCE
-  int random_tlps;
-  int segment;
+  int   random_tlps;
+  int   segment;
+  int   fullest;
 
   // REGISTER FILE DEEPER THAN ONE MACRO
   // The store's own register file fits one macro row, so the row select is
@@ -1322,6 +1586,43 @@ module cps_buf_tb;
       .done   (ram_done),
       .errors (ram_errors),
       .checked(ram_checked)
+  );
+
+  // FREE LISTS ALONE
+  // The cell list of VC 0 and the head entry list of VC 0 against a set
+  // model, with every return port and the rewind meeting a pop of the last
+  // free index.
+  logic cell_list_done;
+  int   cell_list_errors;
+  int   cell_list_checked;
+  int   cell_list_last;
+  logic entry_list_done;
+  int   entry_list_errors;
+  int   entry_list_checked;
+  int   entry_list_last;
+
+  free_list_harness #(
+      .DEPTH  (DATA_CELLS_VC0),
+      .RETURNS(2),
+      .REWIND (1'b1)
+  ) u_cell_list (
+      .clk             (clk),
+      .done            (cell_list_done),
+      .errors          (cell_list_errors),
+      .checked         (cell_list_checked),
+      .last_with_return(cell_list_last)
+  );
+
+  free_list_harness #(
+      .DEPTH  (HEAD_ENTRIES_VC0),
+      .RETURNS(3),
+      .REWIND (1'b0)
+  ) u_entry_list (
+      .clk             (clk),
+      .done            (entry_list_done),
+      .errors          (entry_list_errors),
+      .checked         (entry_list_checked),
+      .last_with_return(entry_list_last)
   );
 
   initial begin
@@ -1343,6 +1644,13 @@ module cps_buf_tb;
     stat_aborted = 0;
     stat_bcast_copies = 0;
     stat_stall_cycles = 0;
+    stat_cell_checks = 0;
+    stat_fewest_free = '{DATA_CELLS_VC0, DATA_CELLS_VC1};
+    watch_fullest = -1;
+    cover_meet_cells = 0;
+    cover_meet_heads = 0;
+    cover_fullest_tlp = 0;
+    cover_fullest_return = 0;
     last_progress = 0;
     first_out_cycle = -1;
     last_out_cycle = -1;
@@ -1375,6 +1683,32 @@ module cps_buf_tb;
     throughput_run("mixed TLPs", 16, 40, -1, 1'b0);
     throughput_run("header-only TLPs", 20, 0, 0, 1'b0);
     packing_run();
+
+    // Frees of the stream, the walker and a rewind in one cycle
+    for (int drop_beats = 2; drop_beats <= 6; drop_beats++) begin
+      for (int hold_cycles = 8; hold_cycles <= 34; hold_cycles++) meet_run(drop_beats, hold_cycles);
+    end
+    $display("cps_buf_tb: frees meeting: %0d cycles with three cell returns, %0d with three entry returns",
+             cover_meet_cells, cover_meet_heads);
+    if (cover_meet_cells == 0 || cover_meet_heads == 0) begin
+      fail("frees meeting: the sweep never made the three frees meet");
+    end
+
+    // The fullest allocation meets the free of a TLP
+    for (int skew = 0; skew < 2; skew++) begin
+      for (int offset = -12; offset <= 4; offset++) last_cell_run(offset, skew, fullest);
+    end
+    $display(
+        "cps_buf_tb: last free cell: %0d cells left at the fullest, taken %0d times as a TLP is freed, %0d as a cell comes back",
+        fullest, cover_fullest_tlp, cover_fullest_return);
+    if (fullest == 0 && (cover_fullest_tlp == 0 || cover_fullest_return == 0)) begin
+      fail("last free cell: the sweep never took the last free cell as a TLP was freed");
+    end else if (fullest != 0) begin
+      $display("cps_buf_tb: last free cell: out of reach of the advertised credits in this build, list harness only");
+    end
+    if (cover_fullest_tlp == 0 || cover_fullest_return == 0) begin
+      fail("last free cell: the fullest allocation never met a free");
+    end
 
     // Random traffic in segments, each with its own knobs
     accept_enable = 1'b1;
@@ -1415,10 +1749,21 @@ module cps_buf_tb;
              tlp_count, stat_tlps_out, stat_beats, stat_aborted, stat_cut, stat_stored);
     $display("cps_buf_tb: %0d dropped, %0d killed, %0d broadcast copies, %0d cycles", stat_dropped, stat_killed,
              stat_bcast_copies, cycle);
+    $display("cps_buf_tb: %0d cycles of cell conservation checked, fewest free cells %0d (VC0) and %0d (VC1)",
+             stat_cell_checks, stat_fewest_free[0], stat_fewest_free[1]);
     wait (ram_done);
     $display("cps_buf_tb: %0d reads of the deep register file checked", ram_checked);
-    if (errors != 0 || ram_errors != 0 || ram_checked == 0) begin
-      $fatal(1, "cps_buf_tb: FAILED with %0d errors, %0d in the deep register file", errors, ram_errors);
+    wait (cell_list_done && entry_list_done);
+    $display(
+        "cps_buf_tb: free lists alone: %0d and %0d cycles checked, last index taken with a return %0d and %0d times",
+        cell_list_checked, entry_list_checked, cell_list_last, entry_list_last);
+    if (cell_list_last == 0 || entry_list_last == 0) begin
+      fail("free lists alone: the last free index was never taken in a cycle with a return");
+    end
+    if (errors != 0 || ram_errors != 0 || ram_checked == 0 || cell_list_errors != 0 || entry_list_errors != 0
+        || cell_list_checked == 0 || entry_list_checked == 0) begin
+      $fatal(1, "cps_buf_tb: FAILED with %0d errors, %0d in the deep register file, %0d and %0d in the free lists",
+             errors, ram_errors, cell_list_errors, entry_list_errors);
     end
     $display("cps_buf_tb: PASSED");
     $finish;
