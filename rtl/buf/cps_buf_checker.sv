@@ -254,7 +254,7 @@ module cps_buf_checker
       for (int index = 0; index < CELLS; index++) cell_holder[index] <= NO_HOLDER;
       for (int entry = 0; entry < ENTRIES; entry++) entry_held[entry] <= 1'b0;
       walk_entry <= NO_HOLDER;
-    end else begin
+    end else if (reset_seen) begin
       // Cell returns and the rewind
       for (int port = 0; port < 2; port++) begin
         if (cell_push[port]) begin
