@@ -104,7 +104,7 @@ Buffer: cps_buf
 
 Per store VC: a head store (beat 0 of each TLP with lane parity) in 1R1W
 register files, a data store (beats 1 to n-1, two beats a cell) in a
-single-port RAM, a free list of head entries and one of cells, next-cell
+single-port RAM, a free bitmap of head entries and one of cells, next-cell
 links, descriptors and VOQ next links in flops.
 
 - Enqueue. A TLP is linked into its VOQ (``egress``, ``vc``, ``cls``) either
@@ -155,13 +155,59 @@ links, descriptors and VOQ next links in flops.
   is known and is ``END_GOOD`` or ``END_ERR``; if the end has not arrived
   yet, the return waits for it; an ``END_NULL`` TLP returns nothing.
 - A cell freed by the stream passes through a register on its way to the
-  free list, so it is back on the list in the cycle after the beat that
+  free bitmap, so it is back on the bitmap in the cycle after the beat that
   frees it. A cut-through TLP's spare comes back in that cycle too. The
   TLP's credits are still returned in the cycle of its free, because
   ``cps_rx`` holds a returned credit for two registers before it shows at
-  the ``rx_fc_*`` counters, so the cell is on the list before the partner
+  the ``rx_fc_*`` counters, so the cell is on the bitmap before the partner
   can use the credit. Returning the credits a cycle later as well cost the
   large build 0.2 % of throughput (89.9 % at seed 11).
+
+Free bitmaps and links
+~~~~~~~~~~~~~~~~~~~~~~
+
+Both free lists of a store VC are bitmaps (``cps_buf_free``), one bit per
+head entry or cell, set while it is free. Next to the bitmap a register
+holds the *pick*, the lowest free index, which is offered to the writer. The
+pick leaves the bitmap in the edge that loads it, so the bitmap and the pick
+together hold every free index. A pop takes the pick, and the same edge
+loads the next one from the bitmap, so the writer can take one entry every
+cycle. The lowest index is found in two levels (groups of 16 for 256 cells,
+then the index within the first group that has one) from OR terms of the
+bitmap register, with no search loop.
+
+A return sets its bit, so returns that meet in one cycle need no queue and
+no ordering between them. A returned index can be picked from the second
+cycle after its return, because the pick loads only from the registered
+bitmap. After reset every index is free and index 0 is the pick.
+
+=========== ============= ===============================================
+list        indices       returns in one cycle
+=========== ============= ===============================================
+head entry  64 (VC0),     the stream's free of a TLP, the pop of a killed
+            16 (VC1)      TLP, a store-and-forward TLP dropped at its end
+cell        256 (VC0),    the stream's cell free (through its register),
+            64 (VC1)      the killed TLP walker, the rewind
+=========== ============= ===============================================
+
+- Rewind. The cell list keeps a second bitmap of the cells taken since the
+  last sop. A store-and-forward TLP that ends nullified or in error returns
+  them all in the cycle of its end, and its head entry in the same cycle. It
+  must not wait for the walker, because the partner reuses the credits of a
+  nullified TLP at once and no spare covers a store-and-forward TLP.
+- Each list keeps its free count in a register, advanced by the pop and
+  every return of the cycle. The checker asserts that the count equals the
+  bitmap's population plus the pick, that the pick is never also on the
+  bitmap, and, from a shadow of the holder of every cell and entry, that
+  each one is either free or held by exactly one TLP.
+- The next-cell links are a flop array of one word per cell
+  (``u_store.cell_link``) with one write port and no reset. The link of a
+  TLP's cell is written when its next cell is taken, so it is always written
+  before the stream or the walker reads it. The first cell of each TLP is
+  kept per head entry (``u_store.entry_first_cell``).
+- No bookkeeping array has a second write port or a reset value per word.
+  The links and first cells are 2,048 and 512 bits on VC0, under the RAM
+  wrapper's 4,096-bit limit, so they stay in flops.
 
 Ordering: cps_ord
 -----------------
@@ -506,17 +552,17 @@ parity bit ``l`` at bit ``BEAT_W + l``. The word is 132 bits wide in the
 small build and 264 bits in the large one. Base path:
 ``g_port[p].u_buf.g_vc[v].u_vc.u_store.u_head_store``.
 
-===== ==== ======================================================= ==================================
-build VC   word array                                              mapping of entry ``e``
-===== ==== ======================================================= ==================================
-small 0    ``g_macro.g_row[0].g_column[c].g_deep.u_macro.words``   64x64 register file, ``c`` 0 to 2,
-                                                                   word ``e``
-small 1    ``g_flop.words``                                        flops, word ``e``
-large 0    ``g_macro.g_row[0].g_column[c].g_deep.u_macro.words``   64x64 register file, ``c`` 0 to 4,
-                                                                   word ``e``
+===== ==== ======================================================== ==================================
+build VC   word array                                               mapping of entry ``e``
+===== ==== ======================================================== ==================================
+small 0    ``g_macro.g_row[0].g_column[c].g_deep.u_macro.words``    64x64 register file, ``c`` 0 to 2,
+                                                                    word ``e``
+small 1    ``g_flop.words``                                         flops, word ``e``
+large 0    ``g_macro.g_row[0].g_column[c].g_deep.u_macro.words``    64x64 register file, ``c`` 0 to 4,
+                                                                    word ``e``
 large 1    ``g_macro.g_row[0].g_column[c].g_shallow.u_macro.words`` 32x46 register file, ``c`` 0 to 5,
-                                                                   word ``e`` (16 to 31 unused)
-===== ==== ======================================================= ==================================
+                                                                    word ``e`` (16 to 31 unused)
+===== ==== ======================================================== ==================================
 
 The entry of a TLP is the head store's write address at its sop
 (``u_head_store.write_addr`` while ``write_en``), and it is also reported as
@@ -526,11 +572,21 @@ Ingress data store. Cell ``k`` of a TLP holds its beats ``2k+1`` (low half,
 bits ``[BEAT_STORE_W-1:0]``) and ``2k+2`` (high half), with ``BEAT_STORE_W``
 132 in the small build and 264 in the large one. Each half has the same
 layout as a head store word. A last beat that opens a cell is written to
-both halves. The cell's index is the macro address. Cells come from a free
-list, so the first cell of the TLP in entry ``e`` is
-``u_store.entry_first_cell[e]`` and the cell after ``k`` is
-``u_store.cell_link[k]``. The data store holds no header. Base path:
+both halves. The cell's index is the macro address. The data store holds no
+header. Base path:
 ``g_port[p].u_buf.g_vc[v].u_vc.u_store.u_data_store.g_macro.g_row[0]``.
+
+Cells are taken from the free bitmap in no fixed order, so a TLP's cells are
+found through flop arrays in ``g_port[p].u_buf.g_vc[v].u_vc.u_store``. A
+link is meaningful only for a held cell that is not its TLP's last.
+
+========================= ======================================= =====================
+array                     word                                    bits (VC0, VC1)
+========================= ======================================= =====================
+``entry_first_cell[e]``   index of the first cell of entry ``e``  8, 6
+``cell_link[i]``          index of the cell after cell ``i``      8, 6
+``u_cell_free.free_map``  bit ``i`` set while cell ``i`` is free   256, 64
+========================= ======================================= =====================
 
 ===== ==== ================================ ===================================================
 build VC   macros                            bits of the cell
