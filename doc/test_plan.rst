@@ -310,7 +310,9 @@ flush_isolate       port 1's partner holds ``tx_ready`` low and gives no
                     completions must all arrive within 1,000 cycles of the
                     link going down, 3 rounds
 flush_backlog       port 2 is down and port 1's partner reads from it for
-                    6,000 cycles with ``tx_ready`` low; no completion may be
+                    6,000 cycles with ``tx_ready`` low; the switch may take
+                    no more reads than port 1's NPH credits and its
+                    partner's completion credits, no completion may be
                     lost and no credit overrun, and after port 2's link
                     returns a write from port 3 must reach it within 2,048
                     cycles while port 1 still holds ``tx_ready`` low (review

@@ -1031,6 +1031,14 @@
     $display("RESULT flush_backlog_reads_taken=%0d in 6000 cycles with tx_ready low (advertised NPH %0d)",
              rx_tlps[STALLED_PORT] - taken_before, advertised(0, int'(FC_NPH)));
 
+    // A read is held on its NPH credit until its completion can leave, and a completion
+    // leaves only on the partner's completion credit
+    if (rx_tlps[STALLED_PORT] - taken_before > advertised(0, int'(FC_NPH)) + partner_credit[STALLED_PORT][0][FC_CPLH]) begin
+      tb_error($sformatf("flush_backlog: port %0d took %0d reads while its partner held tx_ready low, more than its %0d NPH credits and the %0d completion credits of its partner",
+                         STALLED_PORT, rx_tlps[STALLED_PORT] - taken_before, advertised(0, int'(FC_NPH)),
+                         partner_credit[STALLED_PORT][0][FC_CPLH]));
+    end
+
     note_phase($sformatf("port %0d returns while port %0d still holds tx_ready low", DOWN_PORT, STALLED_PORT));
     flush_reader_stop = 1'b1;
     link_restore(DOWN_PORT);
