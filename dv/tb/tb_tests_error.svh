@@ -836,7 +836,9 @@
     for (int index = 0; index < total; index++) begin
       tlp_t tlp;
       longint sent_before;
-      tlp = error_tlp(0, 1);
+      // The address stays inside port 1's window however many TLPs are sent
+      tlp = make_mem(1'b1, mem_base(1) + 'h40_0000 + 64'(index % 'h4000) * 'h200, 16, 0, 0, ROOT_ID,
+                     ERROR_TAG + index % 16);
       sent_before = tx_tlps[1];
       arm_injection(HOP_EGRESS, KIND_FIRST, 1);
       cm_parity_mark(0, tlp.dw, tlp.ndw, HOP_EGRESS, KIND_FIRST, error_dword(KIND_FIRST), 1);
