@@ -534,7 +534,10 @@ waited for. Each wait that ends owes one PME_TO_Ack to port 0. Up to N - 1
 answers can be owed at once (7 in the large build, 3 in the small one), so
 that a root complex may send a PME_Turn_Off for each downstream port without
 waiting for the answers, and each one is answered. A PME_Turn_Off that would
-make more answers owed than that gets no answer of its own.
+make more answers owed than that gets no answer of its own. An answer stops
+being owed when port 0's posted header credit for it is consumed, so one
+that waits for posted credit is owed and one that waits only for
+``tx_ready`` is not.
 
 Every other message that ends in the switch is consumed with no further
 action.
