@@ -4,6 +4,7 @@ rtl/rx/cps_rx_pkg.sv
 rtl/cfg/cps_cfg_pkg.sv
 rtl/pm/cps_pm_pkg.sv
 rtl/if/cps_accept_if.sv
+rtl/if/cps_admit_if.sv
 rtl/if/cps_cand_if.sv
 rtl/if/cps_credit_if.sv
 rtl/if/cps_egress_if.sv

@@ -26,6 +26,7 @@ package cps_pkg;
   localparam int LOCAL_PORT = NUM_PORTS;
   localparam int PORT_W = $clog2(NUM_EGRESS);
   localparam int NUM_TC = 8;
+  localparam int TC_W = $clog2(NUM_TC);
 
   // TLP SIZES
   localparam int MAX_PAYLOAD_DW = 128;
@@ -171,7 +172,7 @@ package cps_pkg;
     logic [PORT_W-1:0]  egress;
     logic               vc;
     cls_e               cls;
-    logic [2:0]         tc;
+    logic [TC_W-1:0]    tc;
     logic [LEN_W-1:0]   len_dw;
     logic [DCRD_W-1:0]  data_credits;
     logic [BEATS_W-1:0] beats;

@@ -6,6 +6,7 @@ interface cps_grant_if;
   logic [PORT_W-1:0]  gnt_src;    // ingress port, or LOCAL_PORT for the local source
   logic               gnt_vc;     // store VC at the ingress
   cls_e               gnt_cls;
+  logic [TC_W-1:0]    gnt_tc;     // TC of the granted TLP, which names its queue on VC1
   logic               gnt_bcast;
   logic [DCRD_W-1:0]  gnt_dcrd;   // data credits of the granted TLP
   logic [BEATS_W-1:0] gnt_beats;
@@ -19,6 +20,7 @@ interface cps_grant_if;
       output gnt_src,
       output gnt_vc,
       output gnt_cls,
+      output gnt_tc,
       output gnt_bcast,
       output gnt_dcrd,
       output gnt_beats,
@@ -32,6 +34,7 @@ interface cps_grant_if;
       input gnt_src,
       input gnt_vc,
       input gnt_cls,
+      input gnt_tc,
       input gnt_bcast,
       input gnt_dcrd,
       input gnt_beats,
