@@ -3,40 +3,40 @@ interface cps_voq_if;
   import cps_pkg::*;
 
   // ENQUEUE, at most one per store VC a cycle
-  logic [NUM_VC-1:0]     enq_valid;
-  logic [HEAD_IDX_W-1:0] enq_entry [NUM_VC];
-  cps_desc_t             enq_desc  [NUM_VC];
+  logic [NUM_VC-1:0] enq_valid;
+  logic [HEAD_IDX_W-1:0] enq_entry[NUM_VC];
+  cps_desc_t enq_desc[NUM_VC];
 
   // DEQUEUE, at most one per store VC a cycle
-  logic [NUM_VC-1:0]     deq_valid;
-  logic [HEAD_IDX_W-1:0] deq_entry [NUM_VC];
-  logic [PORT_W-1:0]     deq_egress[NUM_VC];
-  cls_e                  deq_cls   [NUM_VC];
-  logic [TC_W-1:0]       deq_tc    [NUM_VC];  // TC queue popped on VC1
-  logic [NUM_VC-1:0]     deq_bcast;   // one copy of the broadcast head sent to deq_egress
-  logic [NUM_VC-1:0]     deq_killed;  // popped without being sent
+  logic [NUM_VC-1:0] deq_valid;
+  logic [HEAD_IDX_W-1:0] deq_entry[NUM_VC];
+  logic [PORT_W-1:0] deq_egress[NUM_VC];
+  cls_e deq_cls[NUM_VC];
+  logic [TC_W-1:0] deq_tc[NUM_VC];  // TC queue popped on VC1
+  logic [NUM_VC-1:0] deq_bcast;  // one copy of the broadcast head sent to deq_egress
+  logic [NUM_VC-1:0] deq_killed;  // popped without being sent
 
   // QUEUED TLPS, indexed by egress, store VC and class, on VC1 in any TC queue
-  logic                  head_valid [NUM_EGRESS][NUM_VC][NUM_CLS];
+  logic head_valid[NUM_EGRESS][NUM_VC][NUM_CLS];
 
   // VC0 QUEUE HEADS, indexed by egress and class
-  logic [HEAD_IDX_W-1:0] head_entry [NUM_EGRESS][NUM_CLS];
-  cps_desc_t             head_desc  [NUM_EGRESS][NUM_CLS];
-  logic                  head_stored[NUM_EGRESS][NUM_CLS];  // eop arrived good
-  logic                  head_killed[NUM_EGRESS][NUM_CLS];  // ended nullified or in error before it was sent
+  logic [HEAD_IDX_W-1:0] head_entry[NUM_EGRESS][NUM_CLS];
+  cps_desc_t head_desc[NUM_EGRESS][NUM_CLS];
+  logic head_stored[NUM_EGRESS][NUM_CLS];  // eop arrived good
+  logic head_killed[NUM_EGRESS][NUM_CLS];  // ended nullified or in error before it was sent
 
   // VC1 ENTRIES, indexed by head entry
-  logic [HEAD_ENTRIES_VC1-1:0] tc_head;    // the entry heads its (egress, class, TC) queue
+  logic [HEAD_ENTRIES_VC1-1:0] tc_head;  // the entry heads its (egress, class, TC) queue
   logic [HEAD_ENTRIES_VC1-1:0] tc_stored;
   logic [HEAD_ENTRIES_VC1-1:0] tc_killed;
-  cps_desc_t                   tc_desc[HEAD_ENTRIES_VC1];
+  cps_desc_t tc_desc[HEAD_ENTRIES_VC1];
 
   // BROADCAST QUEUE HEAD
-  logic                  bcast_valid  [NUM_VC];
-  logic [HEAD_IDX_W-1:0] bcast_entry  [NUM_VC];
-  cps_desc_t             bcast_desc   [NUM_VC];
+  logic bcast_valid[NUM_VC];
+  logic [HEAD_IDX_W-1:0] bcast_entry[NUM_VC];
+  cps_desc_t bcast_desc[NUM_VC];
   logic [NUM_EGRESS-1:0] bcast_pending[NUM_VC];  // copies not yet accepted
-  logic                  bcast_stored [NUM_VC];
+  logic bcast_stored[NUM_VC];
 
   modport store(
       output enq_valid,
