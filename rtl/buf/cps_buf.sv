@@ -19,6 +19,7 @@ module cps_buf
     localparam int ENTRIES = vc == 0 ? HEAD_ENTRIES_VC0 : HEAD_ENTRIES_VC1;
     localparam int CELLS = vc == 0 ? DATA_CELLS_VC0 : DATA_CELLS_VC1;
     localparam int SPARES = vc == 0 ? SPARE_TLPS_VC0 : SPARE_TLPS_VC1;
+    localparam int LANES = vc == 0 ? 1 : NUM_TC;
     localparam int ENTRY_W = $clog2(ENTRIES);
 
     // INGRESS FOR THIS VC
@@ -30,19 +31,25 @@ module cps_buf
 
     // VC OUTPUTS
     logic      [   ENTRY_W-1:0] enq_index;
-    logic      [   ENTRY_W-1:0] head_entry    [NUM_EGRESS][NUM_CLS];
+    logic      [   ENTRY_W-1:0] deq_index;
+    logic      [   ENTRY_W-1:0] head_entry    [NUM_EGRESS] [NUM_CLS];
     logic      [   ENTRY_W-1:0] bcast_entry;
-    logic                       head_valid    [NUM_EGRESS][NUM_CLS];
-    cps_desc_t                  head_desc     [NUM_EGRESS][NUM_CLS];
-    logic                       head_stored   [NUM_EGRESS][NUM_CLS];
-    logic                       head_killed   [NUM_EGRESS][NUM_CLS];
+    logic                       head_valid    [NUM_EGRESS] [NUM_CLS];
+    cps_desc_t                  head_desc     [NUM_EGRESS] [NUM_CLS];
+    logic                       head_stored   [NUM_EGRESS] [NUM_CLS];
+    logic                       head_killed   [NUM_EGRESS] [NUM_CLS];
     logic      [NUM_EGRESS-1:0] bcast_pending;
+    logic      [   ENTRIES-1:0] entry_head;
+    cps_desc_t                  entry_desc    [   ENTRIES];
+    logic      [   ENTRIES-1:0] entry_stored;
+    logic      [   ENTRIES-1:0] entry_killed;
 
     cps_buf_vc #(
         .PORT   (PORT),
         .ENTRIES(ENTRIES),
         .CELLS  (CELLS),
-        .SPARES (SPARES)
+        .SPARES (SPARES),
+        .LANES  (LANES)
     ) u_vc (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -58,8 +65,10 @@ module cps_buf
         .enq_entry    (enq_index),
         .enq_desc     (voq.enq_desc[vc]),
         .deq_valid    (voq.deq_valid[vc]),
+        .deq_entry    (deq_index),
         .deq_egress   (voq.deq_egress[vc]),
         .deq_cls      (voq.deq_cls[vc]),
+        .deq_tc       (voq.deq_tc[vc]),
         .deq_bcast    (voq.deq_bcast[vc]),
         .deq_killed   (voq.deq_killed[vc]),
         .head_valid   (head_valid),
@@ -72,9 +81,14 @@ module cps_buf
         .bcast_desc   (voq.bcast_desc[vc]),
         .bcast_pending(bcast_pending),
         .bcast_stored (voq.bcast_stored[vc]),
+        .entry_head   (entry_head),
+        .entry_desc   (entry_desc),
+        .entry_stored (entry_stored),
+        .entry_killed (entry_killed),
         .acc_valid    (acc.acc_valid[vc]),
         .acc_egress   (acc.acc_egress[vc]),
         .acc_cls      (acc.acc_cls[vc]),
+        .acc_tc       (acc.acc_tc[vc]),
         .acc_bcast    (acc.acc_bcast[vc]),
         .strm_valid   (strm[vc].valid),
         .strm_beat    (strm[vc].beat),
@@ -100,16 +114,53 @@ module cps_buf
 
     // QUEUE STATE FOR THE ORDERING UNIT
     assign voq.enq_entry[vc] = HEAD_IDX_W'(enq_index);
+    assign voq.deq_entry[vc] = HEAD_IDX_W'(deq_index);
     assign voq.bcast_entry[vc] = HEAD_IDX_W'(bcast_entry);
     assign voq.bcast_pending[vc] = bcast_pending;
 
     for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_egress
       for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
-        assign voq.head_valid[egress][vc][cls]  = head_valid[egress][cls];
-        assign voq.head_entry[egress][vc][cls]  = HEAD_IDX_W'(head_entry[egress][cls]);
-        assign voq.head_desc[egress][vc][cls]   = head_desc[egress][cls];
-        assign voq.head_stored[egress][vc][cls] = head_stored[egress][cls];
-        assign voq.head_killed[egress][vc][cls] = head_killed[egress][cls];
+        assign voq.head_valid[egress][vc][cls] = head_valid[egress][cls];
+      end
+    end
+
+    // VC0 heads by queue, VC1 heads by entry
+    if (vc == 0) begin : g_heads
+      for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_egress
+        for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
+          assign voq.head_entry[egress][cls]  = HEAD_IDX_W'(head_entry[egress][cls]);
+          assign voq.head_desc[egress][cls]   = head_desc[egress][cls];
+          assign voq.head_stored[egress][cls] = head_stored[egress][cls];
+          assign voq.head_killed[egress][cls] = head_killed[egress][cls];
+        end
+      end
+
+      // Lanes by entry exist on VC1 only
+      logic unused_entries;
+      always_comb begin
+        unused_entries = ^{entry_head, entry_stored, entry_killed};
+        for (int entry = 0; entry < ENTRIES; entry++) begin
+          unused_entries ^= ^entry_desc[entry];
+        end
+      end
+    end else begin : g_entries
+      assign voq.tc_head   = entry_head;
+      assign voq.tc_stored = entry_stored;
+      assign voq.tc_killed = entry_killed;
+      for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+        assign voq.tc_desc[entry] = entry_desc[entry];
+      end
+
+      // Heads by queue exist on VC0 only
+      logic unused_heads;
+      always_comb begin
+        unused_heads = 1'b0;
+        for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+          for (int cls = 0; cls < NUM_CLS; cls++) begin
+            unused_heads ^= ^{head_entry[egress][cls], head_desc[egress][cls], head_stored[egress][cls],
+                              head_killed[egress][cls]};
+          end
+        end
       end
     end
   end

@@ -2,7 +2,8 @@
 bind cps_buf_vc cps_buf_checker #(
     .ENTRIES(ENTRIES),
     .CELLS  (CELLS),
-    .SPARES (SPARES)
+    .SPARES (SPARES),
+    .LANES  (LANES)
 ) u_checker (
     .clk             (clk),
     .rst_n           (rst_n),

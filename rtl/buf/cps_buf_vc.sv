@@ -6,6 +6,7 @@ module cps_buf_vc
     parameter  int ENTRIES = HEAD_ENTRIES_VC0,
     parameter  int CELLS   = DATA_CELLS_VC0,
     parameter  int SPARES  = SPARE_TLPS_VC0,
+    parameter  int LANES   = 1,                 // queues per egress and class
     localparam int ENTRY_W = $clog2(ENTRIES)
 ) (
     input logic clk,
@@ -28,8 +29,10 @@ module cps_buf_vc
     output logic      [ENTRY_W-1:0] enq_entry,
     output cps_desc_t               enq_desc,
     output logic                    deq_valid,
+    output logic      [ENTRY_W-1:0] deq_entry,
     output logic      [ PORT_W-1:0] deq_egress,
     output cls_e                    deq_cls,
+    output logic      [   TC_W-1:0] deq_tc,
     output logic                    deq_bcast,
     output logic                    deq_killed,
 
@@ -45,10 +48,17 @@ module cps_buf_vc
     output logic      [NUM_EGRESS-1:0] bcast_pending,
     output logic                       bcast_stored,
 
+    // HEADS OF THE LANES BY ENTRY
+    output logic      [   ENTRIES-1:0] entry_head,
+    output cps_desc_t                  entry_desc   [   ENTRIES],
+    output logic      [   ENTRIES-1:0] entry_stored,
+    output logic      [   ENTRIES-1:0] entry_killed,
+
     // ACCEPT
     input logic              acc_valid,
     input logic [PORT_W-1:0] acc_egress,
     input cls_e              acc_cls,
+    input logic [  TC_W-1:0] acc_tc,
     input logic              acc_bcast,
 
     // STREAM
@@ -72,8 +82,6 @@ module cps_buf_vc
 
   // STORE TO QUEUES
   logic                             enq_desc_par;
-  logic        [       ENTRIES-1:0] entry_stored;
-  logic        [       ENTRIES-1:0] entry_killed;
   logic        [       ENTRY_W-1:0] desc_read_entry;
   cps_desc_t                        desc_read;
   logic                             desc_read_par;
@@ -180,7 +188,8 @@ module cps_buf_vc
 
   cps_buf_voq #(
       .PORT   (PORT),
-      .ENTRIES(ENTRIES)
+      .ENTRIES(ENTRIES),
+      .LANES  (LANES)
   ) u_voq (
       .clk            (clk),
       .rst_n          (rst_n),
@@ -196,6 +205,7 @@ module cps_buf_vc
       .acc_valid      (acc_valid),
       .acc_egress     (acc_egress),
       .acc_cls        (acc_cls),
+      .acc_tc         (acc_tc),
       .acc_bcast      (acc_bcast),
       .kill_valid     (kill_valid),
       .kill_entry     (kill_entry),
@@ -215,9 +225,13 @@ module cps_buf_vc
       .bcast_desc     (bcast_desc),
       .bcast_pending  (bcast_pending),
       .bcast_stored   (bcast_stored),
+      .entry_head     (entry_head),
+      .entry_desc     (entry_desc),
       .deq_valid      (deq_valid),
+      .deq_entry      (deq_entry),
       .deq_egress     (deq_egress),
       .deq_cls        (deq_cls),
+      .deq_tc         (deq_tc),
       .deq_bcast      (deq_bcast),
       .deq_killed     (deq_killed)
   );

@@ -4,6 +4,7 @@ module cps_buf_voq
 #(
     parameter  int PORT    = 0,
     parameter  int ENTRIES = HEAD_ENTRIES_VC0,
+    parameter  int LANES   = 1,                 // queues per egress and class, one per TC on VC1
     localparam int ENTRY_W = $clog2(ENTRIES)
 ) (
     input logic clk,
@@ -26,6 +27,7 @@ module cps_buf_voq
     input logic              acc_valid,
     input logic [PORT_W-1:0] acc_egress,
     input cls_e              acc_cls,
+    input logic [  TC_W-1:0] acc_tc,
     input logic              acc_bcast,
 
     // SELF POP OF A KILLED HEAD
@@ -40,8 +42,8 @@ module cps_buf_voq
     output logic                    pop_desc_par,
     output logic                    pop_release,   // the last reader of the entry
 
-    // QUEUE HEADS
-    output logic                       head_valid   [NUM_EGRESS][NUM_CLS],
+    // QUEUE HEADS, of the single lane
+    output logic                       head_valid   [NUM_EGRESS][NUM_CLS],  // any lane holds a TLP
     output logic      [   ENTRY_W-1:0] head_entry   [NUM_EGRESS][NUM_CLS],
     output cps_desc_t                  head_desc    [NUM_EGRESS][NUM_CLS],
     output logic                       head_stored  [NUM_EGRESS][NUM_CLS],
@@ -52,14 +54,20 @@ module cps_buf_voq
     output logic      [NUM_EGRESS-1:0] bcast_pending,
     output logic                       bcast_stored,
 
+    // HEADS OF THE LANES BY ENTRY
+    output logic      [ENTRIES-1:0] entry_head,
+    output cps_desc_t               entry_desc[ENTRIES],
+
     // DEQUEUE REPORT
-    output logic              deq_valid,
-    output logic [PORT_W-1:0] deq_egress,
-    output cls_e              deq_cls,
-    output logic              deq_bcast,
-    output logic              deq_killed
+    output logic               deq_valid,
+    output logic [ENTRY_W-1:0] deq_entry,
+    output logic [ PORT_W-1:0] deq_egress,
+    output cls_e               deq_cls,
+    output logic [   TC_W-1:0] deq_tc,
+    output logic               deq_bcast,
+    output logic               deq_killed
 );
-  localparam int NUM_QUEUES = NUM_EGRESS * NUM_CLS;
+  localparam int NUM_QUEUES = NUM_EGRESS * NUM_CLS * LANES;
   localparam int NUM_LISTS = NUM_QUEUES + 1;
   localparam int BCAST_LIST = NUM_QUEUES;
   localparam int LIST_W = $clog2(NUM_LISTS);
@@ -85,33 +93,34 @@ module cps_buf_voq
 
   localparam logic [NUM_EGRESS-1:0] BCAST_TARGETS = bcast_targets();
 
-  function automatic logic [LIST_W-1:0] list_of(input logic [PORT_W-1:0] egress, input cls_e cls);
-    return LIST_W'(egress) * LIST_W'(NUM_CLS) + LIST_W'(cls);
+  function automatic logic [LIST_W-1:0] list_of(input logic [PORT_W-1:0] egress, input cls_e cls,
+                                                input logic [TC_W-1:0] tc);
+    logic [LIST_W-1:0] lane;
+    lane = LANES > 1 ? LIST_W'(tc) : '0;
+    return (LIST_W'(egress) * LIST_W'(NUM_CLS) + LIST_W'(cls)) * LIST_W'(LANES) + lane;
   endfunction
 
   // LIST STATE
-  logic      [   ENTRY_W-1:0] list_head      [LIST_SLOTS];
-  logic      [   ENTRY_W-1:0] list_second    [LIST_SLOTS];
-  logic      [   ENTRY_W-1:0] list_tail      [LIST_SLOTS];
-  logic      [   COUNT_W-1:0] list_count     [LIST_SLOTS];
-  cps_desc_t                  list_desc      [LIST_SLOTS];
-  logic                       list_desc_par  [LIST_SLOTS];
-  logic      [   ENTRY_W-1:0] next_entry     [   ENTRIES];
-  logic      [           1:0] kill_age       [NUM_QUEUES];
-  logic      [NUM_EGRESS-1:0] pending;
+  logic [   ENTRY_W-1:0] list_head      [LIST_SLOTS];
+  logic [   ENTRY_W-1:0] list_second    [LIST_SLOTS];
+  logic [   ENTRY_W-1:0] list_tail      [LIST_SLOTS];
+  logic [   COUNT_W-1:0] list_count     [LIST_SLOTS];
+  logic [   ENTRY_W-1:0] next_entry     [   ENTRIES];
+  logic [           1:0] kill_age       [NUM_QUEUES];
+  logic [NUM_EGRESS-1:0] pending;
 
   // ENQUEUE AND POP SELECTION
-  logic      [    LIST_W-1:0] enq_list;
-  logic      [    LIST_W-1:0] acc_list;
-  logic      [    LIST_W-1:0] kill_list;
-  logic      [    LIST_W-1:0] pop_list;
-  logic                       pop_list_valid;
-  logic      [NUM_EGRESS-1:0] pending_after;
-  logic                       bcast_last;
-  logic      [   ENTRY_W-1:0] second_after;
+  logic [    LIST_W-1:0] enq_list;
+  logic [    LIST_W-1:0] acc_list;
+  logic [    LIST_W-1:0] kill_list;
+  logic [    LIST_W-1:0] pop_list;
+  logic                  pop_list_valid;
+  logic [NUM_EGRESS-1:0] pending_after;
+  logic                  bcast_last;
+  logic [   ENTRY_W-1:0] second_after;
 
-  assign enq_list = enq_desc.bcast ? LIST_W'(BCAST_LIST) : list_of(enq_desc.egress, enq_desc.cls);
-  assign acc_list = acc_bcast ? LIST_W'(BCAST_LIST) : list_of(acc_egress, acc_cls);
+  assign enq_list = enq_desc.bcast ? LIST_W'(BCAST_LIST) : list_of(enq_desc.egress, enq_desc.cls, enq_desc.tc);
+  assign acc_list = acc_bcast ? LIST_W'(BCAST_LIST) : list_of(acc_egress, acc_cls, acc_tc);
   assign pending_after = pending & ~(NUM_EGRESS'(1) << acc_egress);
   assign bcast_last = acc_bcast && pending_after == '0;
   assign pop_list_valid = (acc_valid && (!acc_bcast || bcast_last)) || kill_valid;
@@ -126,6 +135,7 @@ module cps_buf_voq
   logic                  kill_found;
   logic [    PORT_W-1:0] kill_egress;
   cls_e                  kill_cls;
+  logic [      TC_W-1:0] kill_tc;
 
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
@@ -137,18 +147,22 @@ module cps_buf_voq
     kill_found = 1'b0;
     kill_egress = '0;
     kill_cls = CLS_P;
+    kill_tc = '0;
     for (int egress = NUM_EGRESS - 1; egress >= 0; egress--) begin
       for (int cls = NUM_CLS - 1; cls >= 0; cls--) begin
-        if (kill_candidate[egress*NUM_CLS+cls]) begin
-          kill_found = 1'b1;
-          kill_egress = PORT_W'(egress);
-          kill_cls = cls_e'(cls);
+        for (int lane = LANES - 1; lane >= 0; lane--) begin
+          if (kill_candidate[(egress*NUM_CLS+cls)*LANES+lane]) begin
+            kill_found = 1'b1;
+            kill_egress = PORT_W'(egress);
+            kill_cls = cls_e'(cls);
+            kill_tc = TC_W'(lane);
+          end
         end
       end
     end
   end
 
-  assign kill_list  = list_of(kill_egress, kill_cls);
+  assign kill_list  = list_of(kill_egress, kill_cls, kill_tc);
   assign kill_valid = kill_found && !acc_valid && kill_ready;
   assign kill_entry = list_head[kill_list];
 
@@ -164,35 +178,35 @@ module cps_buf_voq
     end
   end
 
+  // A list's head is loaded from the enqueue into an empty or emptying list, or from the entry behind it
+  logic [LIST_SLOTS-1:0] head_from_enq;
+  logic [LIST_SLOTS-1:0] head_from_second;
+
+  always_comb begin
+    for (int list = 0; list < LIST_SLOTS; list++) begin
+      head_from_enq[list] = enq_here[list]
+          && (list_count[list] == '0 || (pop_here[list] && list_count[list] == COUNT_W'(1)));
+      head_from_second[list] = pop_here[list] && list_count[list] > COUNT_W'(1);
+    end
+  end
+
   // A link written to a tail popped in the same cycle is never read
   assign link_tail = enq_valid && list_count[enq_list] != '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int list = 0; list < LIST_SLOTS; list++) begin
-        list_head[list] <= '0;
+        list_head[list]   <= '0;
         list_second[list] <= '0;
-        list_tail[list] <= '0;
-        list_count[list] <= '0;
-        list_desc[list] <= '0;
-        list_desc_par[list] <= 1'b0;
+        list_tail[list]   <= '0;
+        list_count[list]  <= '0;
       end
     end else begin
       for (int list = 0; list < LIST_SLOTS; list++) begin
-        if (pop_here[list] && list_count[list] == COUNT_W'(1)) begin
-          if (enq_here[list]) begin
-            list_head[list] <= enq_entry;
-            list_desc[list] <= enq_desc;
-            list_desc_par[list] <= enq_desc_par;
-          end
-        end else if (pop_here[list]) begin
-          list_head[list] <= desc_read_entry;
-          list_desc[list] <= desc_read;
-          list_desc_par[list] <= desc_read_par;
-        end else if (enq_here[list] && list_count[list] == '0) begin
+        if (head_from_enq[list]) begin
           list_head[list] <= enq_entry;
-          list_desc[list] <= enq_desc;
-          list_desc_par[list] <= enq_desc_par;
+        end else if (head_from_second[list]) begin
+          list_head[list] <= desc_read_entry;
         end
 
         if (pop_here[list] && list_count[list] > COUNT_W'(2)) begin
@@ -250,35 +264,134 @@ module cps_buf_voq
   end
 
   // POP INTO THE STREAM
-  assign pop_valid = acc_valid;
-  assign pop_entry = list_head[acc_list];
-  assign pop_desc = list_desc[acc_list];
-  assign pop_desc_par = list_desc_par[acc_list];
+  assign pop_valid   = acc_valid;
+  assign pop_entry   = list_head[acc_list];
   assign pop_release = !acc_bcast || bcast_last;
 
-  // QUEUE HEADS
-  for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_egress
-    for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
-      localparam int LIST = egress * NUM_CLS + cls;
+  // DESCRIPTORS
+  // A single lane keeps its head's descriptor in a register, loaded from the entry behind it on a
+  // pop. Per-TC lanes would need that register in every lane, so they keep one copy per entry
+  // instead and read it where a head is used.
+  if (LANES == 1) begin : g_list_desc
+    cps_desc_t list_desc    [LIST_SLOTS];
+    logic      list_desc_par[LIST_SLOTS];
 
-      assign head_valid[egress][cls]  = list_count[LIST] != '0;
-      assign head_entry[egress][cls]  = list_head[LIST];
-      assign head_desc[egress][cls]   = list_desc[LIST];
-      assign head_stored[egress][cls] = head_valid[egress][cls] && entry_stored[list_head[LIST]];
-      assign head_killed[egress][cls] = head_valid[egress][cls] && entry_killed[list_head[LIST]];
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        for (int list = 0; list < LIST_SLOTS; list++) begin
+          list_desc[list] <= '0;
+          list_desc_par[list] <= 1'b0;
+        end
+      end else begin
+        for (int list = 0; list < LIST_SLOTS; list++) begin
+          if (head_from_enq[list]) begin
+            list_desc[list] <= enq_desc;
+            list_desc_par[list] <= enq_desc_par;
+          end else if (head_from_second[list]) begin
+            list_desc[list] <= desc_read;
+            list_desc_par[list] <= desc_read_par;
+          end
+        end
+      end
+    end
+
+    assign pop_desc = list_desc[acc_list];
+    assign pop_desc_par = list_desc_par[acc_list];
+    assign bcast_desc = list_desc[BCAST_LIST];
+
+    for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_egress
+      for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
+        localparam int LIST = egress * NUM_CLS + cls;
+
+        assign head_valid[egress][cls]  = list_count[LIST] != '0;
+        assign head_entry[egress][cls]  = list_head[LIST];
+        assign head_desc[egress][cls]   = list_desc[LIST];
+        assign head_stored[egress][cls] = head_valid[egress][cls] && entry_stored[list_head[LIST]];
+        assign head_killed[egress][cls] = head_valid[egress][cls] && entry_killed[list_head[LIST]];
+      end
+    end
+
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+      assign entry_desc[entry] = '0;
+    end
+
+    // The successor's descriptor is read from the store on every pop
+    logic unused_lane_inputs;
+    assign unused_lane_inputs = ^acc_tc;
+  end else begin : g_entry_desc
+    cps_desc_t entry_desc_q    [ENTRIES];
+    logic      entry_desc_par_q[ENTRIES];
+
+    always_ff @(posedge clk) begin
+      if (enq_valid) begin
+        entry_desc_q[enq_entry] <= enq_desc;
+        entry_desc_par_q[enq_entry] <= enq_desc_par;
+      end
+    end
+
+    assign pop_desc = entry_desc_q[pop_entry];
+    assign pop_desc_par = entry_desc_par_q[pop_entry];
+    assign bcast_desc = entry_desc_q[list_head[BCAST_LIST]];
+
+    for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_egress
+      for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
+        logic [LANES-1:0] lane_valid;
+
+        for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+          assign lane_valid[lane] = list_count[(egress*NUM_CLS+cls)*LANES+lane] != '0;
+        end
+
+        assign head_valid[egress][cls]  = |lane_valid;
+        assign head_entry[egress][cls]  = '0;
+        assign head_desc[egress][cls]   = '0;
+        assign head_stored[egress][cls] = 1'b0;
+        assign head_killed[egress][cls] = 1'b0;
+      end
+    end
+
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+      assign entry_desc[entry] = entry_desc_q[entry];
+    end
+
+    // Descriptors are never read back from the store
+    logic unused_store_read;
+    assign unused_store_read = ^{desc_read, desc_read_par};
+  end
+
+  // HEADS BY ENTRY
+  // The broadcast list is left out, since its head is given on its own.
+  logic [ENTRIES-1:0] entry_head_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      entry_head_q <= '0;
+    end else begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (enq_valid && enq_entry == ENTRY_W'(entry)) begin
+          entry_head_q[entry] <= head_from_enq[enq_list] && enq_list != LIST_W'(BCAST_LIST);
+        end else if (pop_list_valid && pop_list != LIST_W'(BCAST_LIST) && head_from_second[pop_list]
+                     && desc_read_entry == ENTRY_W'(entry)) begin
+          entry_head_q[entry] <= 1'b1;
+        end else if (pop_list_valid && list_head[pop_list] == ENTRY_W'(entry)) begin
+          entry_head_q[entry] <= 1'b0;
+        end
+      end
     end
   end
 
+  assign entry_head = entry_head_q;
+
   assign bcast_valid = list_count[BCAST_LIST] != '0;
   assign bcast_entry = list_head[BCAST_LIST];
-  assign bcast_desc = list_desc[BCAST_LIST];
   assign bcast_pending = bcast_valid ? pending : '0;
   assign bcast_stored = bcast_valid && entry_stored[list_head[BCAST_LIST]];
 
   // DEQUEUE REPORT
   assign deq_valid = acc_valid || kill_valid;
+  assign deq_entry = acc_valid ? list_head[acc_list] : kill_entry;
   assign deq_egress = acc_valid ? acc_egress : kill_egress;
   assign deq_cls = acc_valid ? acc_cls : kill_cls;
+  assign deq_tc = LANES == 1 ? '0 : acc_valid ? acc_tc : kill_tc;
   assign deq_bcast = acc_valid && acc_bcast;
   assign deq_killed = kill_valid;
 

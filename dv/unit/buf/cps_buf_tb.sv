@@ -4,7 +4,7 @@ module cps_buf_tb;
 
   localparam int PORT = 0;
   localparam int MAX_TLPS = 12000;
-  localparam int NUM_QUEUES = NUM_EGRESS * NUM_CLS;
+  localparam int NUM_QUEUES = NUM_EGRESS * NUM_CLS * NUM_TC;  // per TC on VC1, lane 0 on VC0
   localparam int NUM_LISTS = NUM_QUEUES + 1;
   localparam int BCAST_LIST = NUM_QUEUES;
   localparam int MAX_ENTRIES = HEAD_ENTRIES_VC0;
@@ -170,8 +170,24 @@ module cps_buf_tb;
     return vc == 0 ? SPARE_TLPS_VC0 : SPARE_TLPS_VC1;
   endfunction
 
-  function automatic int list_of(input logic bcast, input logic [PORT_W-1:0] egress, input cls_e cls);
-    return bcast ? BCAST_LIST : int'(egress) * NUM_CLS + int'(cls);
+  function automatic int queue_of(input int vc, input int egress, input int cls, input int tc);
+    return (egress * NUM_CLS + cls) * NUM_TC + (vc == 0 ? 0 : tc);
+  endfunction
+
+  function automatic int list_of(input int vc, input cps_desc_t desc);
+    return desc.bcast ? BCAST_LIST : queue_of(vc, int'(desc.egress), int'(desc.cls), int'(desc.tc));
+  endfunction
+
+  function automatic int list_egress(input int list);
+    return list / (NUM_CLS * NUM_TC);
+  endfunction
+
+  function automatic int list_cls(input int list);
+    return (list / NUM_TC) % NUM_CLS;
+  endfunction
+
+  function automatic int list_tc(input int list);
+    return list % NUM_TC;
   endfunction
 
   function automatic logic [NUM_EGRESS-1:0] bcast_targets();
@@ -467,44 +483,67 @@ module cps_buf_tb;
   // Heads are registered, so in cycle c they show every event before c.
   task automatic check_heads();
     int id;
-    logic [$clog2(NUM_LISTS)-1:0] list;
+    int list;
+    logic [HEAD_ENTRIES_VC1-1:0] tc_head;
     for (int vc = 0; vc < NUM_VC; vc++) begin
+      tc_head = '0;
       for (int egress = 0; egress < NUM_EGRESS; egress++) begin
         for (int cls = 0; cls < NUM_CLS; cls++) begin
-          list = ($clog2(NUM_LISTS))'(egress * NUM_CLS + cls);
-          if (voq.head_valid[egress][vc][cls] !== (ref_list[vc][list].size() != 0)) begin
+          int held;
+          held = 0;
+          for (int tc = 0; tc < NUM_TC; tc++) held += ref_list[vc][queue_of(vc, egress, cls, tc)].size();
+          if (voq.head_valid[egress][vc][cls] !== (held != 0)) begin
             fail($sformatf(
                  "vc %0d queue %0d/%0d head_valid %0b, reference holds %0d",
                  vc,
                  egress,
                  cls,
                  voq.head_valid[egress][vc][cls],
-                 ref_list[vc][list].size()
+                 held
                  ));
-          end else if (ref_list[vc][list].size() != 0) begin
+          end
+          for (int tc = 0; tc < (vc == 0 ? 1 : NUM_TC); tc++) begin
+            logic stored;
+            logic killed;
+            list = queue_of(vc, egress, cls, tc);
+            if (ref_list[vc][list].size() == 0) continue;
             id = ref_list[vc][list][0];
-            if (int'(voq.head_entry[egress][vc][cls]) != tlps[id].entry) begin
-              fail($sformatf(
-                   "vc %0d queue %0d/%0d head entry %0d, expected %0d",
-                   vc,
-                   egress,
-                   cls,
-                   voq.head_entry[egress][vc][cls],
-                   tlps[id].entry
-                   ));
-            end
-            if (voq.head_desc[egress][vc][cls] !== tlps[id].desc) begin
-              fail($sformatf("vc %0d queue %0d/%0d head descriptor differs from TLP %0d", vc, egress, cls, id));
-            end
-            if (voq.head_stored[egress][vc][cls] !== (tlps[id].end_cycle >= 0 && tlps[id].status == END_GOOD)) begin
-              fail($sformatf("vc %0d queue %0d/%0d head_stored wrong for TLP %0d", vc, egress, cls, id));
-            end
-            if (voq.head_killed[egress][vc][cls] !== (tlps[id].cut && tlps[id].end_cycle >= 0
-                && tlps[id].status != END_GOOD)) begin
-              fail($sformatf("vc %0d queue %0d/%0d head_killed wrong for TLP %0d", vc, egress, cls, id));
+            stored = tlps[id].end_cycle >= 0 && tlps[id].status == END_GOOD;
+            killed = tlps[id].cut && tlps[id].end_cycle >= 0 && tlps[id].status != END_GOOD;
+            if (vc == 0) begin
+              if (int'(voq.head_entry[egress][cls]) != tlps[id].entry) begin
+                fail($sformatf(
+                     "vc %0d queue %0d/%0d head entry %0d, expected %0d",
+                     vc,
+                     egress,
+                     cls,
+                     voq.head_entry[egress][cls],
+                     tlps[id].entry
+                     ));
+              end
+              if (voq.head_desc[egress][cls] !== tlps[id].desc) begin
+                fail($sformatf("vc %0d queue %0d/%0d head descriptor differs from TLP %0d", vc, egress, cls, id));
+              end
+              if (voq.head_stored[egress][cls] !== stored) begin
+                fail($sformatf("vc %0d queue %0d/%0d head_stored wrong for TLP %0d", vc, egress, cls, id));
+              end
+              if (voq.head_killed[egress][cls] !== killed) begin
+                fail($sformatf("vc %0d queue %0d/%0d head_killed wrong for TLP %0d", vc, egress, cls, id));
+              end
+            end else begin
+              tc_head[tlps[id].entry] = 1'b1;
+              if (voq.tc_desc[tlps[id].entry] !== tlps[id].desc) begin
+                fail($sformatf("vc1 queue %0d/%0d/%0d head descriptor differs from TLP %0d", egress, cls, tc, id));
+              end
+              if (voq.tc_stored[tlps[id].entry] !== stored || voq.tc_killed[tlps[id].entry] !== killed) begin
+                fail($sformatf("vc1 queue %0d/%0d/%0d head stored or killed wrong for TLP %0d", egress, cls, tc, id));
+              end
             end
           end
         end
+      end
+      if (vc == 1 && voq.tc_head !== tc_head) begin
+        fail($sformatf("vc1 TC queue heads %b, expected %b", voq.tc_head, tc_head));
       end
       if (voq.bcast_valid[vc] !== (ref_list[vc][BCAST_LIST].size() != 0)) begin
         fail($sformatf(
@@ -533,7 +572,9 @@ module cps_buf_tb;
     for (int vc = 0; vc < NUM_VC; vc++) begin
       for (int egress = 0; egress < NUM_EGRESS; egress++) begin
         for (int cls = 0; cls < NUM_CLS; cls++) begin
-          if (ref_list[vc][egress*NUM_CLS+cls].size() != 0) expected[egress] = 1'b1;
+          for (int tc = 0; tc < NUM_TC; tc++) begin
+            if (ref_list[vc][queue_of(vc, egress, cls, tc)].size() != 0) expected[egress] = 1'b1;
+          end
         end
       end
       if (ref_list[vc][BCAST_LIST].size() != 0) expected |= ref_pending[vc];
@@ -652,11 +693,11 @@ module cps_buf_tb;
         tlps[id].entry = int'(voq.enq_entry[v]);
         tlps[id].state = TLP_QUEUED;
         if (!tlps[id].cut) stat_stored++;
-        if (ref_list[v][list_of(tlps[id].desc.bcast, tlps[id].desc.egress, tlps[id].desc.cls)].size() == 0) begin
+        if (ref_list[v][list_of(v, tlps[id].desc)].size() == 0) begin
           tlps[id].head_since = cycle + 1;
           if (tlps[id].desc.bcast) ref_pending[v] = bcast_targets();
         end
-        ref_list[v][list_of(tlps[id].desc.bcast, tlps[id].desc.egress, tlps[id].desc.cls)].push_back(id);
+        ref_list[v][list_of(v, tlps[id].desc)].push_back(id);
       end
     end
   endtask
@@ -689,6 +730,10 @@ module cps_buf_tb;
           continue;
         end
         id = ref_list[vc][list][0];
+        if (int'(voq.deq_entry[vc]) != tlps[id].entry) begin
+          fail($sformatf("vc %0d dequeue names entry %0d, accepted TLP %0d holds %0d", vc, voq.deq_entry[vc], id,
+                         tlps[id].entry));
+        end
         if (expect_start[vc] < 0 && stream_items[vc].size() == 0
             && (tlps[id].desc.beats != 1 || (tlps[id].end_cycle >= 0 && tlps[id].end_cycle < cycle))) begin
           expect_start[vc] = cycle + 1;
@@ -706,7 +751,8 @@ module cps_buf_tb;
             advance_head(1'(vc), list);
           end
         end else begin
-          if (int'(voq.deq_egress[vc]) != list / NUM_CLS || int'(voq.deq_cls[vc]) != list % NUM_CLS) begin
+          if (int'(voq.deq_egress[vc]) != list_egress(list) || int'(voq.deq_cls[vc]) != list_cls(list)
+              || int'(voq.deq_tc[vc]) != (vc == 0 ? 0 : list_tc(list))) begin
             fail($sformatf(
                  "vc %0d dequeue names queue %0d/%0d, accepted %0d", vc, voq.deq_egress[vc], voq.deq_cls[vc], list));
           end
@@ -715,13 +761,17 @@ module cps_buf_tb;
           advance_head(1'(vc), list);
         end
       end else if (voq.deq_valid[vc] === 1'b1) begin
-        list = int'(voq.deq_egress[vc]) * NUM_CLS + int'(voq.deq_cls[vc]);
+        list = queue_of(vc, int'(voq.deq_egress[vc]), int'(voq.deq_cls[vc]), int'(voq.deq_tc[vc]));
         if (voq.deq_killed[vc] !== 1'b1 || voq.deq_bcast[vc] !== 1'b0) begin
           fail($sformatf("vc %0d dequeue without an accept that is not a self pop", vc));
         end else if (ref_list[vc][list].size() == 0) begin
           fail($sformatf("vc %0d self pop of empty queue %0d", vc, list));
         end else begin
           id = ref_list[vc][list][0];
+          if (int'(voq.deq_entry[vc]) != tlps[id].entry) begin
+            fail($sformatf("vc %0d self pop names entry %0d, TLP %0d holds %0d", vc, voq.deq_entry[vc], id,
+                           tlps[id].entry));
+          end
           if (!(tlps[id].cut && tlps[id].end_cycle >= 0 && tlps[id].status != END_GOOD)) begin
             fail($sformatf("vc %0d self pop of TLP %0d that is not killed", vc, id));
           end else if (tlps[id].end_cycle + 1 > cycle - (KILL_GUARD - 1)
@@ -923,10 +973,24 @@ module cps_buf_tb;
       end
       for (int egress = 0; egress < NUM_EGRESS; egress++) begin
         for (int cls = 0; cls < NUM_CLS; cls++) begin
-          list = egress * NUM_CLS + cls;
-          if (voq.head_valid[egress][vc][cls] && !voq.head_killed[egress][vc][cls] && !blocked(1'(vc), list, 0)) begin
-            choices.push_back(list);
-            choice_egress.push_back(egress);
+          if (vc == 0) begin
+            list = queue_of(vc, egress, cls, 0);
+            if (voq.head_valid[egress][vc][cls] && !voq.head_killed[egress][cls] && !blocked(1'(vc), list, 0)) begin
+              choices.push_back(list);
+              choice_egress.push_back(egress);
+            end
+          end else begin
+            // a TC queue head as shown by entry
+            for (int tc = 0; tc < NUM_TC; tc++) begin
+              int entry;
+              list = queue_of(vc, egress, cls, tc);
+              if (ref_list[vc][list].size() == 0) continue;
+              entry = tlps[ref_list[vc][list][0]].entry;
+              if (voq.tc_head[entry] && !voq.tc_killed[entry] && !blocked(1'(vc), list, 0)) begin
+                choices.push_back(list);
+                choice_egress.push_back(egress);
+              end
+            end
           end
         end
       end
@@ -963,8 +1027,9 @@ module cps_buf_tb;
       if (event_accept[vc]) begin
         item = event_accept_item[vc];
         acc.acc_bcast[vc] <= item.list == BCAST_LIST;
-        acc.acc_egress[vc] <= item.list == BCAST_LIST ? PORT_W'(item.egress) : PORT_W'(item.list / NUM_CLS);
-        acc.acc_cls[vc] <= item.list == BCAST_LIST ? CLS_P : cls_e'(item.list % NUM_CLS);
+        acc.acc_egress[vc] <= item.list == BCAST_LIST ? PORT_W'(item.egress) : PORT_W'(list_egress(item.list));
+        acc.acc_cls[vc] <= item.list == BCAST_LIST ? CLS_P : cls_e'(list_cls(item.list));
+        acc.acc_tc[vc] <= item.list == BCAST_LIST ? '0 : TC_W'(list_tc(item.list));
       end
     end
   endtask
@@ -1362,6 +1427,7 @@ module cps_buf_tb;
     for (int vc = 0; vc < NUM_VC; vc++) begin
       acc.acc_egress[vc] = '0;
       acc.acc_cls[vc] = CLS_P;
+      acc.acc_tc[vc] = '0;
     end
     acc.acc_bcast = '0;
     rst_n = 1'b0;
