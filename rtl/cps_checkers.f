@@ -19,6 +19,7 @@ rtl/cfg/cps_cfg_bind.sv
 rtl/cfg/cps_cfg_vendor_checker.sv
 rtl/cfg/cps_cfg_vendor_bind.sv
 rtl/ord/cps_ord_checker.sv
+rtl/ord/cps_ord_tc_checker.sv
 rtl/ord/cps_ord_bind.sv
 rtl/pm/cps_pm_checker.sv
 rtl/pm/cps_pm_bind.sv

@@ -30,6 +30,7 @@ rtl/buf/cps_buf_stream.sv
 rtl/buf/cps_buf_vc.sv
 rtl/buf/cps_buf.sv
 rtl/ord/cps_ord_vc.sv
+rtl/ord/cps_ord_tc.sv
 rtl/ord/cps_ord.sv
 rtl/tx/cps_tx_credit.sv
 rtl/tx/cps_tx_buffer.sv

@@ -9,6 +9,7 @@ module cps_ord
 
     cps_voq_if.order   voq,
     cps_credit_if.user crd  [NUM_EGRESS],
+    cps_admit_if.order adm  [ NUM_PORTS],
     cps_route_if.user  route,
     cps_cand_if.src    cand
 );
@@ -23,63 +24,125 @@ module cps_ord
   logic unused_inputs;
   assign unused_inputs = ^{route.fwd_block, voq.bcast_entry[0], voq.bcast_entry[NUM_VC-1]};
 
-  // PER STORE VC
-  for (genvar v = 0; v < NUM_VC; v++) begin : g_vc
-    logic                                   head_valid [NUM_EGRESS] [NUM_CLS];
-    logic      [HEAD_IDX_W-1:0]             head_entry [NUM_EGRESS] [NUM_CLS];
-    cps_desc_t                              head_desc  [NUM_EGRESS] [NUM_CLS];
-    logic                                   head_stored[NUM_EGRESS] [NUM_CLS];
-    logic                                   head_killed[NUM_EGRESS] [NUM_CLS];
-    logic      [   NUM_CLS-1:0]             hdr_ok     [NUM_EGRESS];
-    logic      [   NUM_CLS-1:0][DCRD_W-1:0] data_avail [NUM_EGRESS];
-    logic                                   elig       [NUM_EGRESS] [NUM_CLS];
-    cps_desc_t                              desc       [NUM_EGRESS] [NUM_CLS];
-    logic                                   stored     [NUM_EGRESS] [NUM_CLS];
+  // EGRESS CREDITS PER STORE VC
+  logic [NUM_CLS-1:0]             hdr_ok    [NUM_VC][NUM_EGRESS];
+  logic [NUM_CLS-1:0][DCRD_W-1:0] data_avail[NUM_VC][NUM_EGRESS];
 
+  for (genvar v = 0; v < NUM_VC; v++) begin : g_credit
     for (genvar e = 0; e < NUM_EGRESS; e++) begin : g_egress
-      assign data_avail[e] = crd[e].data_avail[v];
+      assign data_avail[v][e] = crd[e].data_avail[v];
       for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
-        assign hdr_ok[e][c] = crd[e].hdr_avail[v][c] != '0;
-        assign head_valid[e][c] = voq.head_valid[e][v][c];
-        assign head_entry[e][c] = voq.head_entry[e][v][c];
-        assign head_desc[e][c] = voq.head_desc[e][v][c];
-        assign head_stored[e][c] = voq.head_stored[e][v][c];
-        assign head_killed[e][c] = voq.head_killed[e][v][c];
-        assign cand.elig[e][v][c] = elig[e][c];
-        assign cand.desc[e][v][c] = desc[e][c];
-        assign cand.stored[e][v][c] = stored[e][c];
+        assign hdr_ok[v][e][c] = crd[e].hdr_avail[v][c] != '0;
       end
     end
+  end
 
-    cps_ord_vc #(
-        .ENTRIES (v == 0 ? HEAD_ENTRIES_VC0 : HEAD_ENTRIES_VC1),
-        .BCAST_EN(BCAST_EN)
-    ) u_vc (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .enq_valid    (voq.enq_valid[v]),
-        .enq_entry    (voq.enq_entry[v]),
-        .enq_desc     (voq.enq_desc[v]),
-        .deq_valid    (voq.deq_valid[v]),
-        .deq_egress   (voq.deq_egress[v]),
-        .deq_cls      (voq.deq_cls[v]),
-        .deq_bcast    (voq.deq_bcast[v]),
-        .deq_killed   (voq.deq_killed[v]),
-        .head_valid   (head_valid),
-        .head_entry   (head_entry),
-        .head_desc    (head_desc),
-        .head_stored  (head_stored),
-        .head_killed  (head_killed),
-        .bcast_valid  (voq.bcast_valid[v]),
-        .bcast_desc   (voq.bcast_desc[v]),
-        .bcast_pending(voq.bcast_pending[v]),
-        .bcast_stored (voq.bcast_stored[v]),
-        .hdr_ok       (hdr_ok),
-        .data_avail   (data_avail),
-        .elig         (elig),
-        .desc         (desc),
-        .stored       (stored)
-    );
+  // VC0: ONE QUEUE PER EGRESS AND CLASS
+  logic      elig0  [NUM_EGRESS][NUM_CLS];
+  cps_desc_t desc0  [NUM_EGRESS][NUM_CLS];
+  logic      stored0[NUM_EGRESS][NUM_CLS];
+  logic      head0  [NUM_EGRESS][NUM_CLS];
+
+  for (genvar e = 0; e < NUM_EGRESS; e++) begin : g_head0
+    for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
+      assign head0[e][c] = voq.head_valid[e][0][c];
+    end
+  end
+
+  cps_ord_vc #(
+      .ENTRIES (HEAD_ENTRIES_VC0),
+      .BCAST_EN(BCAST_EN)
+  ) u_vc0 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enq_valid    (voq.enq_valid[0]),
+      .enq_entry    (voq.enq_entry[0]),
+      .enq_desc     (voq.enq_desc[0]),
+      .deq_valid    (voq.deq_valid[0]),
+      .deq_egress   (voq.deq_egress[0]),
+      .deq_cls      (voq.deq_cls[0]),
+      .deq_bcast    (voq.deq_bcast[0]),
+      .deq_killed   (voq.deq_killed[0]),
+      .head_valid   (head0),
+      .head_entry   (voq.head_entry),
+      .head_desc    (voq.head_desc),
+      .head_stored  (voq.head_stored),
+      .head_killed  (voq.head_killed),
+      .bcast_valid  (voq.bcast_valid[0]),
+      .bcast_desc   (voq.bcast_desc[0]),
+      .bcast_pending(voq.bcast_pending[0]),
+      .bcast_stored (voq.bcast_stored[0]),
+      .hdr_ok       (hdr_ok[0]),
+      .data_avail   (data_avail[0]),
+      .elig         (elig0),
+      .desc         (desc0),
+      .stored       (stored0)
+  );
+
+  // VC1: ONE QUEUE PER EGRESS, CLASS AND TC
+  // The local sink has no schedule and admits every TC.
+  logic      [ NUM_TC-1:0] admit  [NUM_EGRESS];
+  logic      [NUM_CLS-1:0] refuse [NUM_EGRESS];
+  logic                    elig1  [NUM_EGRESS] [NUM_CLS];
+  cps_desc_t               desc1  [NUM_EGRESS] [NUM_CLS];
+  logic                    stored1[NUM_EGRESS] [NUM_CLS];
+
+  for (genvar e = 0; e < NUM_EGRESS; e++) begin : g_admit
+    if (e < NUM_PORTS) begin : g_port
+      assign admit[e]  = adm[e].admit[PORT];
+      assign refuse[e] = adm[e].refuse[PORT];
+    end else begin : g_local
+      assign admit[e]  = '1;
+      assign refuse[e] = '0;
+    end
+  end
+
+  cps_ord_tc #(
+      .ENTRIES (HEAD_ENTRIES_VC1),
+      .BCAST_EN(BCAST_EN)
+  ) u_vc1 (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enq_valid    (voq.enq_valid[1]),
+      .enq_entry    (voq.enq_entry[1]),
+      .enq_desc     (voq.enq_desc[1]),
+      .deq_valid    (voq.deq_valid[1]),
+      .deq_entry    (voq.deq_entry[1]),
+      .deq_egress   (voq.deq_egress[1]),
+      .deq_cls      (voq.deq_cls[1]),
+      .deq_bcast    (voq.deq_bcast[1]),
+      .deq_killed   (voq.deq_killed[1]),
+      .entry_head   (voq.tc_head),
+      .entry_desc   (voq.tc_desc),
+      .entry_stored (voq.tc_stored),
+      .entry_killed (voq.tc_killed),
+      .bcast_valid  (voq.bcast_valid[1]),
+      .bcast_desc   (voq.bcast_desc[1]),
+      .bcast_pending(voq.bcast_pending[1]),
+      .bcast_stored (voq.bcast_stored[1]),
+      .hdr_ok       (hdr_ok[1]),
+      .data_avail   (data_avail[1]),
+      .admit        (admit),
+      .refuse       (refuse),
+      .elig         (elig1),
+      .desc         (desc1),
+      .stored       (stored1)
+  );
+
+  // Queue state that the ordering units do not use
+  logic unused_queue_state;
+  assign unused_queue_state = ^{voq.deq_entry[0], voq.deq_tc[0], voq.deq_tc[1]};
+
+  // CANDIDATES
+  for (genvar e = 0; e < NUM_EGRESS; e++) begin : g_cand
+    for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
+      assign cand.elig[e][0][c]   = elig0[e][c];
+      assign cand.desc[e][0][c]   = desc0[e][c];
+      assign cand.stored[e][0][c] = stored0[e][c];
+      assign cand.elig[e][1][c]   = elig1[e][c];
+      assign cand.desc[e][1][c]   = desc1[e][c];
+      assign cand.stored[e][1][c] = stored1[e][c];
+    end
   end
 
 endmodule

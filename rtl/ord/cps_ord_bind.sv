@@ -32,3 +32,30 @@ bind cps_ord_vc cps_ord_checker #(
     .cand_desc     (desc_q),
     .cand_stored   (stored_q)
 );
+
+// Binds the TC ordering checker into the VC1 store of every ordering unit.
+bind cps_ord_tc cps_ord_tc_checker #(
+    .ENTRIES(ENTRIES)
+) u_checker (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .enq_valid     (enq_valid),
+    .enq_entry     (enq_entry),
+    .enq_desc      (enq_desc),
+    .deq_valid     (deq_valid),
+    .deq_entry     (deq_entry),
+    .deq_egress    (deq_egress),
+    .deq_cls       (deq_cls),
+    .deq_bcast     (deq_bcast),
+    .deq_killed    (deq_killed),
+    .entry_head    (entry_head),
+    .entry_desc    (entry_desc),
+    .entry_queued  (entry_queued),
+    .older         (older),
+    .entry_breached(entry_breached),
+    .elig          (elig_q),
+    .offer_bcast   (offer_bcast_q),
+    .offer_entry   (offer_entry_q),
+    .cand_desc     (desc_q),
+    .popped        (popped)
+);

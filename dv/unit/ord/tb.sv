@@ -19,6 +19,7 @@ module tb;
   cps_credit_if credit[NUM_EGRESS] ();
   cps_route_if route ();
   cps_cand_if cand ();
+  cps_admit_if adm[NUM_PORTS] ();
 
   cps_ord #(
       .PORT(PORT)
@@ -27,9 +28,26 @@ module tb;
       .rst_n(rst_n),
       .voq  (voq),
       .crd  (credit),
+      .adm  (adm),
       .route(route),
       .cand (cand)
   );
+
+  // SCHEDULES: TCs admitted on VC1 per egress, and TCs whose candidate the guard band holds
+  logic [NUM_TC-1:0] admit_tc[NUM_PORTS];
+  logic [NUM_TC-1:0] refuse_tc[NUM_PORTS];
+  bit sched_random = 1'b0;  // redraw both masks now and then
+
+  for (genvar e = 0; e < NUM_PORTS; e++) begin : g_sched
+    always_comb begin
+      adm[e].admit = '0;
+      adm[e].refuse = '0;
+      adm[e].admit[PORT] = admit_tc[e];
+      for (int c = 0; c < NUM_CLS; c++) begin
+        adm[e].refuse[PORT][c] = cand.elig[e][1][c] && refuse_tc[e][cand.desc[e][1][c].tc];
+      end
+    end
+  end
 
   logic [NUM_VC-1:0][NUM_CLS-1:0]             crd_hdr [NUM_EGRESS];
   logic [NUM_VC-1:0][NUM_CLS-1:0][DCRD_W-1:0] crd_data[NUM_EGRESS];
@@ -48,13 +66,14 @@ module tb;
   bit tlp_killed[int];
   int next_uid = 1;
 
-  // BUFFER: entries, class queues and the broadcast queue per store VC
+  // BUFFER: entries, class queues (per TC on VC1) and the broadcast queue per store VC
   int entry_uid[NUM_VC][HEAD_ENTRIES_VC0];
   int free_list[NUM_VC][$];
-  int vq[NUM_VC][NUM_EGRESS][NUM_CLS][$];  // entries in order
+  int vq[NUM_VC][NUM_EGRESS][NUM_CLS][NUM_TC][$];  // entries in order, VC0 in lane 0
   int bq[NUM_VC][$];
   logic [NUM_EGRESS-1:0] bq_pending[NUM_VC];  // copies of the head broadcast still to send
-  bit shown_killed[NUM_VC][NUM_EGRESS][NUM_CLS];  // head_killed as driven last cycle
+  bit shown_killed[NUM_VC][NUM_EGRESS][NUM_CLS][NUM_TC];  // head killed as driven last cycle
+  int tc_pool[$];  // TCs of VC1 traffic
 
   // REFERENCE: every queued TLP per egress and store VC in arrival order
   int ref_list[NUM_EGRESS][NUM_VC][$];
@@ -81,6 +100,16 @@ module tb;
   int gnt_cls[NUM_EGRESS];
   bit gnt_bcast[NUM_EGRESS];
   int gnt_dcrd[NUM_EGRESS];
+  int gnt_tc[NUM_EGRESS];
+
+  // OFFERS OF LAST CYCLE, to check that an offer changes only after a cycle without eligibility
+  bit deq_shown[3][NUM_EGRESS][NUM_CLS];  // VC1 pops driven in the last three cycles
+  logic [NUM_TC-1:0] admit_hist[3][NUM_PORTS];
+  bit offer_elig[NUM_EGRESS][NUM_CLS];
+  cps_desc_t offer_desc[NUM_EGRESS][NUM_CLS];
+  bit offer_popped[NUM_EGRESS][NUM_CLS];  // its queue was popped in that cycle
+  int offer_changes = 0;
+  int vc1_dispatch[NUM_TC];
 
   // STIMULUS CONTROL
   int cycle = 0;
@@ -89,6 +118,9 @@ module tb;
   int bcast_pct = 4;
   int idle_pct = 10;  // cycles in which an egress may not grant
   int script_egress[$];  // TLPs to enqueue on store VC 0 in this order, -1 a broadcast
+  int script1_egress[$];  // posted writes to enqueue on store VC 1 in this order, with TC and length
+  int script1_tc[$];
+  int script1_len[$];
   int accept_pct = 85;
   int return_pct = 30;
   int egress_pool[$];  // egresses that traffic goes to
@@ -102,6 +134,7 @@ module tb;
   int killed_pops = 0;
   int bcast_copies = 0;
   int ido_passes = 0;
+  int tc_passes = 0;
   int ro_passes = 0;
   int held_checks = 0;
 
@@ -128,17 +161,25 @@ module tb;
     for (int v = 0; v < NUM_VC; v++) begin
       n += bq[v].size();
       for (int e = 0; e < NUM_EGRESS; e++) begin
-        for (int c = 0; c < NUM_CLS; c++) n += vq[v][e][c].size();
+        for (int c = 0; c < NUM_CLS; c++) begin
+          for (int t = 0; t < NUM_TC; t++) n += vq[v][e][c][t].size();
+        end
       end
     end
     return n;
+  endfunction
+
+  function automatic int lane_of(int v, cps_desc_t d);
+    return v == 0 ? 0 : int'(d.tc);
   endfunction
 
   function automatic int queued_posted();
     int n = 0;
     for (int v = 0; v < NUM_VC; v++) begin
       n += bq[v].size();
-      for (int e = 0; e < NUM_EGRESS; e++) n += vq[v][e][CLS_P].size();
+      for (int e = 0; e < NUM_EGRESS; e++) begin
+        for (int t = 0; t < NUM_TC; t++) n += vq[v][e][CLS_P][t].size();
+      end
     end
     return n;
   endfunction
@@ -156,6 +197,7 @@ module tb;
     d.ido = cls != int'(CLS_P) && $urandom_range(0, 2) == 0;
     d.id = 16'($urandom_range(0, NUM_IDS - 1));
     d.bcast = bcast;
+    d.tc = vc == 1 ? TC_W'(tc_pool[$urandom_range(0, tc_pool.size() - 1)]) : '0;
     if (bcast) begin
       d.egress = '0;
       d.cls = CLS_P;
@@ -187,6 +229,11 @@ module tb;
         yu = ref_list[e][v][k];
         y  = tlp_desc[yu];
         if (tlp_killed[yu]) continue;
+        // VC1 keeps order within a TC only
+        if (v == 1 && x.tc != y.tc) begin
+          if (x.cls == CLS_P && y.cls == CLS_P && !x.bcast && !y.bcast) tc_passes++;
+          continue;
+        end
         if (x.cls == CLS_P && y.cls == CLS_P) begin
           fail($sformatf("posted TLP %0d passed posted TLP %0d to egress %0d", uid, yu, e));
         end else if (x.cls == CLS_NP && y.cls == CLS_P) begin
@@ -258,9 +305,37 @@ module tb;
       int new_cls  [NUM_EGRESS];
       bit new_bcast[NUM_EGRESS];
       int new_dcrd [NUM_EGRESS];
+      int new_tc   [NUM_EGRESS];
+      cps_desc_t new_desc[NUM_EGRESS];
       bit popped_vc[    NUM_VC];
-      bit kill_now [    NUM_VC] [NUM_EGRESS][NUM_CLS];
+      bit kill_now [    NUM_VC] [NUM_EGRESS][NUM_CLS][NUM_TC];
       cycle++;
+
+      // VC1 OFFERS: one that was eligible changes only after its queue was popped, since the
+      // unit holds it ineligible for a cycle first
+      for (int h = 2; h > 0; h--) deq_shown[h] = deq_shown[h-1];
+      deq_shown[0] = '{default: '0};
+      for (int h = 2; h > 0; h--) admit_hist[h] = admit_hist[h-1];
+      admit_hist[0] = admit_tc;
+      for (int e = 0; e < NUM_EGRESS; e++) begin
+        for (int c = 0; c < NUM_CLS; c++) begin
+          if (offer_elig[e][c] && cand.desc[e][1][c] != offer_desc[e][c]) begin
+            offer_changes++;
+            if (!deq_shown[2][e][c]) begin
+              fail($sformatf("egress %0d class %0d: the VC1 offer changed without a pop while eligible", e, c));
+            end
+          end
+          if (cand.elig[e][1][c] && e < NUM_PORTS) begin
+            int t;
+            t = int'(cand.desc[e][1][c].tc);
+            if (!admit_hist[1][e][t] && !admit_hist[2][e][t]) begin
+              fail($sformatf("egress %0d class %0d: TC %0d offered while not admitted", e, c, t));
+            end
+          end
+          offer_elig[e][c] = cand.elig[e][1][c];
+          offer_desc[e][c] = cand.desc[e][1][c];
+        end
+      end
 
       // CHECK ELIGIBILITY OF LAST CYCLE against the credits the unit saw
       for (int e = 0; e < NUM_EGRESS; e++) begin
@@ -279,12 +354,12 @@ module tb;
       end
 
       // CHECK HELD POSTED HEADS against the ordering reference
-      for (int v = 0; v < NUM_VC; v++) begin
+      for (int v = 0; v < 1; v++) begin
         for (int e = 0; e < NUM_EGRESS; e++) begin
           bit allowed;
           int uid;
-          allowed = bcast_mask()[e] && vq[v][e][CLS_P].size() > 0 && !held_touched[v][e];
-          uid = allowed ? entry_uid[v][vq[v][e][CLS_P][0]] : 0;
+          allowed = bcast_mask()[e] && vq[v][e][CLS_P][0].size() > 0 && !held_touched[v][e];
+          uid = allowed ? entry_uid[v][vq[v][e][CLS_P][0][0]] : 0;
           if (allowed) begin
             cps_desc_t d;
             d = tlp_desc[uid];
@@ -326,11 +401,15 @@ module tb;
           if (!cand.elig[e][v][c]) continue;
           if (gnt_valid[e] && gnt_vc[e] == v && gnt_cls[e] == c) continue;  // own grant in flight
           if (!grant_fits(e, v, c, int'(d.data_credits))) continue;
+          // the gate: admitted by the slot and not held by the guard band
+          if (v == 1 && e < NUM_PORTS && (refuse_tc[e][d.tc] || !admit_tc[e][d.tc])) continue;
           new_valid[e] = 1'b1;
           new_vc[e]    = v;
           new_cls[e]   = c;
           new_bcast[e] = d.bcast;
           new_dcrd[e]  = int'(d.data_credits);
+          new_tc[e]    = int'(d.tc);
+          new_desc[e]  = d;
           break;
         end
       end
@@ -354,25 +433,51 @@ module tb;
       end
 
       // QUEUE HEADS SHOWN THIS CYCLE, before this cycle's pops and enqueues
+      begin
+        logic [HEAD_ENTRIES_VC1-1:0] tc_head;
+        logic [HEAD_ENTRIES_VC1-1:0] tc_killed;
+        tc_head   = '0;
+        tc_killed = '0;
+        for (int e = 0; e < NUM_EGRESS; e++) begin
+          for (int c = 0; c < NUM_CLS; c++) begin
+            for (int t = 0; t < NUM_TC; t++) begin
+              kill_now[1][e][c][t] = 1'b0;
+              if (vq[1][e][c][t].size() > 0) begin
+                int ent;
+                ent = vq[1][e][c][t][0];
+                tc_head[ent] = 1'b1;
+                tc_killed[ent] = tlp_killed[entry_uid[1][ent]];
+                kill_now[1][e][c][t] = tlp_killed[entry_uid[1][ent]];
+              end
+            end
+          end
+        end
+        voq.tc_head   <= tc_head;
+        voq.tc_killed <= tc_killed;
+        voq.tc_stored <= '1;
+      end
       for (int v = 0; v < NUM_VC; v++) begin
         for (int e = 0; e < NUM_EGRESS; e++) begin
           for (int c = 0; c < NUM_CLS; c++) begin
-            if (vq[v][e][c].size() > 0) begin
+            bit any;
+            any = 1'b0;
+            for (int t = 0; t < NUM_TC; t++) any |= vq[v][e][c][t].size() > 0;
+            voq.head_valid[e][v][c] <= any;
+            if (v != 0) continue;
+            if (vq[v][e][c][0].size() > 0) begin
               int ent;
-              ent = vq[v][e][c][0];
-              voq.head_valid[e][v][c]  <= 1'b1;
-              voq.head_entry[e][v][c]  <= HEAD_IDX_W'(ent);
-              voq.head_desc[e][v][c]   <= tlp_desc[entry_uid[v][ent]];
-              voq.head_stored[e][v][c] <= 1'b1;
-              voq.head_killed[e][v][c] <= tlp_killed[entry_uid[v][ent]];
-              kill_now[v][e][c] = tlp_killed[entry_uid[v][ent]];
+              ent = vq[v][e][c][0][0];
+              voq.head_entry[e][c]  <= HEAD_IDX_W'(ent);
+              voq.head_desc[e][c]   <= tlp_desc[entry_uid[v][ent]];
+              voq.head_stored[e][c] <= 1'b1;
+              voq.head_killed[e][c] <= tlp_killed[entry_uid[v][ent]];
+              kill_now[v][e][c][0] = tlp_killed[entry_uid[v][ent]];
             end else begin
-              voq.head_valid[e][v][c]  <= 1'b0;
-              voq.head_entry[e][v][c]  <= '0;
-              voq.head_desc[e][v][c]   <= '0;
-              voq.head_stored[e][v][c] <= 1'b0;
-              voq.head_killed[e][v][c] <= 1'b0;
-              kill_now[v][e][c] = 1'b0;
+              voq.head_entry[e][c]  <= '0;
+              voq.head_desc[e][c]   <= '0;
+              voq.head_stored[e][c] <= 1'b0;
+              voq.head_killed[e][c] <= 1'b0;
+              kill_now[v][e][c][0] = 1'b0;
             end
           end
         end
@@ -397,8 +502,10 @@ module tb;
         int taken;
         popped_vc[v] = 1'b0;
         voq.deq_valid[v]  <= 1'b0;
+        voq.deq_entry[v]  <= '0;
         voq.deq_egress[v] <= '0;
         voq.deq_cls[v]    <= CLS_P;
+        voq.deq_tc[v]     <= '0;
         voq.deq_bcast[v]  <= 1'b0;
         voq.deq_killed[v] <= 1'b0;
         taken = -1;
@@ -436,22 +543,32 @@ module tb;
               if (bq[v].size() > 0) bq_pending[v] = bcast_mask();
             end
           end else begin
-            if (vq[v][e][c].size() == 0) begin
-              fail($sformatf("accept for the empty queue egress %0d vc %0d class %0d", e, v, c));
+            int t;
+            t = v == 0 ? 0 : new_tc[e];
+            if (vq[v][e][c][t].size() == 0) begin
+              fail($sformatf("accept for the empty queue egress %0d vc %0d class %0d TC %0d", e, v, c, t));
               continue;
             end
-            ent = vq[v][e][c].pop_front();
+            ent = vq[v][e][c][t].pop_front();
             uid = entry_uid[v][ent];
+            if (tlp_desc[uid] != new_desc[e]) begin
+              fail($sformatf("egress %0d vc %0d class %0d: the granted TLP is not the head of TC queue %0d", e, v,
+                             c, t));
+            end
+            if (v == 1) vc1_dispatch[t]++;
             ref_leave(uid, e, v);
             free_list[v].push_back(ent);
           end
           if (c == int'(CLS_P)) held_touched[v][e] = 1'b1;
+          if (v == 1) deq_shown[0][e][c] = 1'b1;
           consume(e, v, c, new_dcrd[e], tlp_killed[uid]);
           sent++;
           popped_vc[v] = 1'b1;
           voq.deq_valid[v]  <= 1'b1;
+          voq.deq_entry[v]  <= HEAD_IDX_W'(ent);
           voq.deq_egress[v] <= PORT_W'(e);
           voq.deq_cls[v]    <= cls_e'(c);
+          voq.deq_tc[v]     <= TC_W'(v == 0 ? 0 : new_tc[e]);
           voq.deq_bcast[v]  <= new_bcast[e];
         end
       end
@@ -461,21 +578,26 @@ module tb;
         if (popped_vc[v]) continue;
         for (int e = 0; e < NUM_EGRESS && !popped_vc[v]; e++) begin
           for (int c = 0; c < NUM_CLS && !popped_vc[v]; c++) begin
-            if (vq[v][e][c].size() > 0 && shown_killed[v][e][c] && kill_now[v][e][c]) begin
-              int ent;
-              ent = vq[v][e][c][0];
-              if (tlp_killed[entry_uid[v][ent]]) begin
-                void'(vq[v][e][c].pop_front());
-                ref_leave(entry_uid[v][ent], e, v);
-                free_list[v].push_back(ent);
-                killed_pops++;
-                if (c == int'(CLS_P)) held_touched[v][e] = 1'b1;
-                popped_vc[v] = 1'b1;
-                voq.deq_valid[v]  <= 1'b1;
-                voq.deq_egress[v] <= PORT_W'(e);
-                voq.deq_cls[v]    <= cls_e'(c);
-                voq.deq_bcast[v]  <= 1'b0;
-                voq.deq_killed[v] <= 1'b1;
+            for (int t = 0; t < NUM_TC && !popped_vc[v]; t++) begin
+              if (vq[v][e][c][t].size() > 0 && shown_killed[v][e][c][t] && kill_now[v][e][c][t]) begin
+                int ent;
+                ent = vq[v][e][c][t][0];
+                if (tlp_killed[entry_uid[v][ent]]) begin
+                  void'(vq[v][e][c][t].pop_front());
+                  ref_leave(entry_uid[v][ent], e, v);
+                  free_list[v].push_back(ent);
+                  killed_pops++;
+                  if (c == int'(CLS_P)) held_touched[v][e] = 1'b1;
+                  if (v == 1) deq_shown[0][e][c] = 1'b1;
+                  popped_vc[v] = 1'b1;
+                  voq.deq_valid[v]  <= 1'b1;
+                  voq.deq_entry[v]  <= HEAD_IDX_W'(ent);
+                  voq.deq_egress[v] <= PORT_W'(e);
+                  voq.deq_cls[v]    <= cls_e'(c);
+                  voq.deq_tc[v]     <= TC_W'(t);
+                  voq.deq_bcast[v]  <= 1'b0;
+                  voq.deq_killed[v] <= 1'b1;
+                end
               end
             end
           end
@@ -489,11 +611,13 @@ module tb;
         int v;
         int e;
         int c;
+        int t;
         v = $urandom_range(0, NUM_VC - 1);
         e = egress_pool[$urandom_range(0, egress_pool.size()-1)];
         c = $urandom_range(0, NUM_CLS - 1);
-        if (vq[v][e][c].size() > 0) begin
-          tlp_killed[entry_uid[v][vq[v][e][c][$urandom_range(0, vq[v][e][c].size()-1)]]] = 1'b1;
+        t = v == 0 ? 0 : $urandom_range(0, NUM_TC - 1);
+        if (vq[v][e][c][t].size() > 0) begin
+          tlp_killed[entry_uid[v][vq[v][e][c][t][$urandom_range(0, vq[v][e][c][t].size()-1)]]] = 1'b1;
         end
       end
 
@@ -519,12 +643,35 @@ module tb;
             bq[v].push_back(ent);
             for (int f = 1; f < NUM_PORTS; f++) ref_list[f][v].push_back(uid);
           end else begin
-            vq[v][e][CLS_P].push_back(ent);
+            vq[v][e][CLS_P][lane_of(v, d)].push_back(ent);
             ref_list[e][v].push_back(uid);
           end
           voq.enq_valid[v] <= 1'b1;
           voq.enq_entry[v] <= HEAD_IDX_W'(ent);
           voq.enq_desc[v]  <= d;
+          if (v == 1) voq.tc_desc[ent] <= d;
+        end else if (v == 1 && script1_egress.size() > 0) begin
+          int e;
+          int ent;
+          int uid;
+          cps_desc_t d;
+          e = script1_egress.pop_front();
+          d = make_desc(e, v, int'(CLS_P), 1'b0);
+          d.tc = TC_W'(script1_tc.pop_front());
+          d.len_dw = LEN_W'(script1_len.pop_front());
+          d.data_credits = data_credits_of(d.len_dw);
+          d.beats = beats_of(1'b0, d.len_dw, 1'b0);
+          ent = free_list[v].pop_front();
+          uid = next_uid++;
+          tlp_desc[uid] = d;
+          tlp_killed[uid] = 1'b0;
+          entry_uid[v][ent] = uid;
+          vq[v][e][CLS_P][lane_of(v, d)].push_back(ent);
+          ref_list[e][v].push_back(uid);
+          voq.enq_valid[v] <= 1'b1;
+          voq.enq_entry[v] <= HEAD_IDX_W'(ent);
+          voq.enq_desc[v]  <= d;
+          if (v == 1) voq.tc_desc[ent] <= d;
         end else if (arrivals_on && free_list[v].size() > 2 && $urandom_range(0, 99) < arrive_pct) begin
           int e;
           int c;
@@ -550,12 +697,13 @@ module tb;
             bq[v].push_back(ent);
             for (int f = 1; f < NUM_PORTS; f++) ref_list[f][v].push_back(uid);
           end else begin
-            vq[v][e][c].push_back(ent);
+            vq[v][e][c][lane_of(v, d)].push_back(ent);
             ref_list[e][v].push_back(uid);
           end
           voq.enq_valid[v] <= 1'b1;
           voq.enq_entry[v] <= HEAD_IDX_W'(ent);
           voq.enq_desc[v]  <= d;
+          if (v == 1) voq.tc_desc[ent] <= d;
         end
       end
 
@@ -565,6 +713,15 @@ module tb;
         gnt_cls[e]   = new_cls[e];
         gnt_bcast[e] = new_bcast[e];
         gnt_dcrd[e]  = new_dcrd[e];
+        gnt_tc[e]    = new_tc[e];
+      end
+
+      // SCHEDULES: slots open and close, and the guard band holds some TCs
+      if (sched_random && cycle % 29 == 0) begin
+        for (int e = 0; e < NUM_PORTS; e++) begin
+          admit_tc[e]  = $urandom_range(0, 3) == 0 ? '1 : NUM_TC'($urandom);
+          refuse_tc[e] = $urandom_range(0, 1) == 0 ? '0 : NUM_TC'($urandom) & NUM_TC'($urandom);
+        end
       end
     end
   end
@@ -583,13 +740,15 @@ module tb;
       if (bq[v].size() > 0) $display("  vc %0d: %0d broadcasts, pending %b", v, bq[v].size(), bq_pending[v]);
       for (int e = 0; e < NUM_EGRESS; e++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
-          if (vq[v][e][c].size() > 0) begin
-            cps_desc_t d;
-            d = tlp_desc[entry_uid[v][vq[v][e][c][0]]];
-            $display(
-                "  vc %0d egress %0d class %0d: %0d queued, head entry %0d uid %0d killed %b ro %b ido %b id %0d, elig %b",
-                v, e, c, vq[v][e][c].size(), vq[v][e][c][0], entry_uid[v][vq[v][e][c][0]],
-                tlp_killed[entry_uid[v][vq[v][e][c][0]]], d.ro, d.ido, d.id, cand.elig[e][v][c]);
+          for (int t = 0; t < NUM_TC; t++) begin
+            if (vq[v][e][c][t].size() > 0) begin
+              cps_desc_t d;
+              d = tlp_desc[entry_uid[v][vq[v][e][c][t][0]]];
+              $display(
+                  "  vc %0d egress %0d class %0d TC %0d: %0d queued, head entry %0d uid %0d killed %b ro %b ido %b id %0d, elig %b",
+                  v, e, c, t, vq[v][e][c][t].size(), vq[v][e][c][t][0], entry_uid[v][vq[v][e][c][t][0]],
+                  tlp_killed[entry_uid[v][vq[v][e][c][t][0]]], d.ro, d.ido, d.id, cand.elig[e][v][c]);
+            end
           end
         end
       end
@@ -634,11 +793,21 @@ module tb;
     end
   endtask
 
+  task automatic open_schedules();
+    sched_random = 1'b0;
+    for (int e = 0; e < NUM_PORTS; e++) begin
+      admit_tc[e]  = '1;
+      refuse_tc[e] = '0;
+    end
+  endtask
+
   // Random traffic, then posted traffic must drain with request and completion credits withheld, then all
   task automatic random_round(int cycles);
     arrivals_on  = 1'b1;
     withhold_req = 1'b0;
+    sched_random = 1'b1;
     run(cycles);
+    open_schedules();
     arrivals_on  = 1'b0;
     withhold_req = 1'b1;
     drain(1'b1, "posted, request and completion credits withheld");
@@ -697,7 +866,73 @@ module tb;
     accept_pct = 85;
   endtask
 
+  // Waits up to a number of cycles for a count of VC1 dispatches of one TC
+  task automatic wait_dispatch(int tc, int count, int cycles, string what);
+    int waited = 0;
+    while (vc1_dispatch[tc] < count && waited < cycles) begin
+      @(posedge clk);
+      waited++;
+    end
+    if (vc1_dispatch[tc] < count) fail($sformatf("%s: TC %0d not sent within %0d cycles", what, tc, cycles));
+    else $display("cycle %0d: %s: TC %0d sent after %0d cycles", cycle, what, tc, waited);
+  endtask
+
+  // VC1 credits of one egress and class that no directed case runs short of
+  task automatic plenty_vc1(int egress, int cls);
+    hdr_free[egress][1][cls] += 8 - hdr_limit[egress][1][cls];
+    hdr_limit[egress][1][cls] = 8;
+    data_free[egress][1][cls] += 255 - data_limit[egress][1][cls];
+    data_limit[egress][1][cls] = 255;
+  endtask
+
+  // A TC7 write and then a TC6 write to one egress just after the TC7 slot; the TC6 slot opens next
+  // and the TC6 write leaves in it, ahead of the older TC7 write
+  task automatic slot_case(int egress);
+    int sent6;
+    $display("cycle %0d: TC6 slot opens with an older TC7 write queued at egress %0d", cycle, egress);
+    arrivals_on = 1'b0;
+    plenty_vc1(egress, int'(CLS_P));
+    admit_tc[egress] = ~NUM_TC'(8'hC0);
+    sent6 = vc1_dispatch[6];
+    script1_egress = '{egress, egress};
+    script1_tc = '{7, 6};
+    script1_len = '{16, 16};
+    run(16);
+    if (vc1_dispatch[6] != sent6) fail("the TC6 write left before its slot");
+    admit_tc[egress] = NUM_TC'(8'h40);
+    wait_dispatch(6, sent6 + 1, 10, "TC6 slot");
+    if (queued_total() != 1) fail("the TC7 write left outside its slot");
+    open_schedules();
+    drain(1'b0, "the TC7 write");
+  endtask
+
+  // A slot admits TCs 5 and 6. The older TC6 write is 512 bytes and the guard band holds it, so the
+  // younger TC5 write is offered in its place and leaves in the slot
+  task automatic refusal_case(int egress);
+    int sent5;
+    int sent6;
+    $display("cycle %0d: guard band holds an older TC6 write at egress %0d", cycle, egress);
+    arrivals_on = 1'b0;
+    plenty_vc1(egress, int'(CLS_P));
+    admit_tc[egress] = NUM_TC'(8'h60);
+    refuse_tc[egress] = NUM_TC'(8'h40);
+    sent5 = vc1_dispatch[5];
+    sent6 = vc1_dispatch[6];
+    script1_egress = '{egress, egress};
+    script1_tc = '{6, 5};
+    script1_len = '{128, 16};
+    run(2);
+    wait_dispatch(5, sent5 + 1, 12, "TC5 in place of the held TC6");
+    if (vc1_dispatch[6] != sent6) fail("the held TC6 write left");
+    refuse_tc[egress] = '0;
+    wait_dispatch(6, sent6 + 1, 12, "TC6 once it fits");
+    open_schedules();
+    drain(1'b0, "after the held TC6 write");
+  endtask
+
   initial begin
+    for (int t = 1; t < NUM_TC; t++) tc_pool.push_back(t);
+    open_schedules();
     for (int v = 0; v < NUM_VC; v++) begin
       for (int k = 0; k < ENTRIES[v]; k++) free_list[v].push_back(k);
       bq_pending[v] = '0;
@@ -733,6 +968,8 @@ module tb;
     random_round(3000);
 
     bcast_case(1);
+    slot_case(1);
+    refusal_case(2);
 
     // broadcasts back to back among the TLPs to one port
     egress_pool = '{1};
@@ -745,9 +982,11 @@ module tb;
     kill_pct = 0;
     wrap_case(1, 5 * HEAD_ENTRIES_VC0);
 
-    $display("sent %0d, killed pops %0d, broadcast copies %0d, IDO passes %0d, RO passes %0d, held heads %0d", sent,
-             killed_pops, bcast_copies, ido_passes, ro_passes, held_checks);
-    if (bcast_copies == 0 || killed_pops == 0 || ido_passes == 0 || ro_passes == 0 || held_checks == 0) begin
+    $display(
+        "sent %0d, killed pops %0d, broadcast copies %0d, IDO passes %0d, RO passes %0d, held heads %0d, TC passes %0d, VC1 offer changes %0d",
+        sent, killed_pops, bcast_copies, ido_passes, ro_passes, held_checks, tc_passes, offer_changes);
+    if (bcast_copies == 0 || killed_pops == 0 || ido_passes == 0 || ro_passes == 0 || held_checks == 0
+        || tc_passes == 0 || offer_changes == 0) begin
       fail("a case was never exercised");
     end
     if (errors == 0) $display("1 passed, 0 failed");
