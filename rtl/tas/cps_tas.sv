@@ -52,6 +52,7 @@ module cps_tas
   logic [PORT_W-1:0] win_src;
   logic win_vc;
   cls_e win_cls;
+  logic [TC_W-1:0] win_tc;
   logic [DCRD_W-1:0] win_dcrd;
   logic [BEATS_W-1:0] win_beats;
   logic win_bcast;
@@ -195,6 +196,7 @@ module cps_tas
     win_src    = '0;
     win_vc     = 1'b0;
     win_cls    = CLS_P;
+    win_tc     = '0;
     win_dcrd   = '0;
     win_beats  = '0;
     win_bcast  = 1'b0;
@@ -208,6 +210,7 @@ module cps_tas
           if (queue_pick[ingress][queue]) begin
             win_vc = 1'(queue / NUM_CLS);
             win_cls = cls_e'(queue % NUM_CLS);
+            win_tc = desc[ingress][queue].tc;
             win_dcrd = desc[ingress][queue].data_credits;
             win_beats = desc[ingress][queue].beats;
             win_bcast = desc[ingress][queue].bcast;
@@ -262,6 +265,7 @@ module cps_tas
       gnt.gnt_src   <= win_src;
       gnt.gnt_vc    <= win_vc;
       gnt.gnt_cls   <= win_cls;
+      gnt.gnt_tc    <= win_tc;
       gnt.gnt_bcast <= win_bcast;
       gnt.gnt_dcrd  <= win_dcrd;
       gnt.gnt_beats <= win_beats;

@@ -29,6 +29,9 @@ module cps_tas_egress
     // POWER MANAGEMENT
     output prot_slot_t prot_slot,
 
+    // VC1 ADMISSION
+    cps_admit_if.sched adm,
+
     // GRANT ARBITER
     cps_cand_if.sched  cand [NUM_EGRESS],
     cps_credit_if.user crd,
@@ -255,6 +258,7 @@ module cps_tas_egress
       .cand_stored (cand_stored),
       .stream_busy (stream_busy),
       .gate        (gate),
+      .adm         (adm),
       .slot        (slot),
       .horizon_ns  (horizon_ns)
   );

@@ -39,7 +39,12 @@ module cps_tas_guard
     input  logic [BEATS_W-1:0] cand_beats [NUM_EGRESS][NUM_VC][NUM_CLS],
     input  logic               cand_stored[NUM_EGRESS][NUM_VC][NUM_CLS],
     input  logic [ BUSY_W-1:0] stream_busy[NUM_EGRESS][NUM_VC],           // cycles until the stream is free
-    output logic               gate       [NUM_EGRESS][NUM_VC][NUM_CLS]
+    output logic               gate       [NUM_EGRESS][NUM_VC][NUM_CLS],
+
+    // COVERING SLOT, a cycle ahead of the gates
+    output logic                 slot_now,
+    output logic [NUM_PORTS-1:0] slot_now_ingress,
+    output logic [ BITMAP_W-1:0] slot_now_tc
 );
 
   localparam int HALF_W = TIME_W / 2;
@@ -256,6 +261,10 @@ module cps_tas_guard
     s4_cur_bytes_q    <= partial_of(s3_cur_end_q, rate);
     s4_cur_tc_q       <= s3_cur_tc_q;
   end
+
+  assign slot_now         = s4_cur_q;
+  assign slot_now_ingress = s4_cur_ingress_q;
+  assign slot_now_tc      = s4_cur_tc_q;
 
   // STAGE 5: ALLOWANCE LESS THE LINK OVERHEAD, CLIPPED
   logic [NEED_W-1:0] s5_allow_q[2];

@@ -40,6 +40,9 @@ module cps_tas_sched
     input  logic [         BUSY_W-1:0] stream_busy [NUM_EGRESS][NUM_VC],
     output logic                       gate        [NUM_EGRESS][NUM_VC][NUM_CLS],
 
+    // VC1 ADMISSION FOR THE ORDERING UNITS
+    cps_admit_if.sched adm,
+
     // LOOK-AHEAD FOR POWER MANAGEMENT
     output prot_slot_t              slot      [2],
     output logic       [TIME_W-1:0] horizon_ns
@@ -107,6 +110,10 @@ module cps_tas_sched
   );
 
   // GUARD BAND
+  logic                 slot_now;
+  logic [NUM_PORTS-1:0] slot_now_ingress;
+  logic [ BITMAP_W-1:0] slot_now_tc;
+
   cps_tas_guard #(
       .EGRESS       (EGRESS),
       .GRANT_TO_PINS(GRANT_TO_PINS)
@@ -131,7 +138,27 @@ module cps_tas_sched
       .cand_beats  (cand_beats),
       .cand_stored (cand_stored),
       .stream_busy (stream_busy),
-      .gate        (gate)
+      .gate        (gate),
+      .slot_now        (slot_now),
+      .slot_now_ingress(slot_now_ingress),
+      .slot_now_tc     (slot_now_tc)
   );
+
+  // VC1 ADMISSION
+  // The TCs of each ingress that the gate's slot rule lets start, taken a cycle ahead of the gates
+  // so that the ordering units' registered offers line up with them. What the guard band then holds
+  // is reported per candidate.
+  for (genvar ingress = 0; ingress < NUM_PORTS; ingress++) begin : g_admit
+    for (genvar tc = 0; tc < NUM_TC; tc++) begin : g_tc
+      logic in_slot;
+      logic named_pair;
+      assign in_slot = vc1_en && slot_now_ingress[ingress] && slot_now_tc[tc];
+      assign named_pair = vc1_en && named[ingress*NUM_TC+tc];
+      assign adm.admit[ingress][tc] = !enable || (slot_now ? in_slot : !named_pair);
+    end
+    for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
+      assign adm.refuse[ingress][cls] = !gate[ingress][1][cls];
+    end
+  end
 
 endmodule

@@ -138,6 +138,7 @@ module cps_top
   cps_accept_if accept[NUM_EGRESS] ();
   cps_stream_if stream[NUM_EGRESS*NUM_VC] ();
   cps_grant_if grant[NUM_EGRESS] ();
+  cps_admit_if sched_admit[NUM_PORTS] ();
   cps_egress_if egress[NUM_EGRESS] ();
   cps_credit_if credit[NUM_EGRESS] ();
   cps_hdr_if ur_request[NUM_PORTS] ();
@@ -249,6 +250,7 @@ module cps_top
         .rst_n (slice_rst_n[port]),
         .voq   (voq[port]),
         .crd   (credit),
+        .adm   (sched_admit),
         .route (route),
         .cand  (cand[port])
     );
@@ -382,6 +384,7 @@ module cps_top
         .backlog_dw  (egress_backlog_dw[egr]),
         .link_end    (tx_tlp_end[egr]),
         .prot_slot   (prot_slot[egr]),
+        .adm         (sched_admit[egr]),
         .cand        (cand),
         .crd         (credit[egr]),
         .route       (route),

@@ -49,6 +49,7 @@ module cps_xbar
   logic [PORT_W-1:0] gnt_src[NUM_EGRESS];
   logic [NUM_EGRESS-1:0] gnt_vc;
   cls_e gnt_cls[NUM_EGRESS];
+  logic [TC_W-1:0] gnt_tc[NUM_EGRESS];
   logic [NUM_EGRESS-1:0] gnt_bcast;
   logic [DCRD_W-1:0] gnt_dcrd[NUM_EGRESS];
   logic [NUM_EGRESS-1:0][BEATS_W-1:0] gnt_beats;
@@ -116,6 +117,7 @@ module cps_xbar
     assign gnt_src[egress] = gnt[egress].gnt_src;
     assign gnt_vc[egress] = gnt[egress].gnt_vc;
     assign gnt_cls[egress] = gnt[egress].gnt_cls;
+    assign gnt_tc[egress] = gnt[egress].gnt_tc;
     assign gnt_bcast[egress] = gnt[egress].gnt_bcast;
     assign gnt_dcrd[egress] = gnt[egress].gnt_dcrd;
     assign gnt_beats[egress] = gnt[egress].gnt_beats;
@@ -248,11 +250,13 @@ module cps_xbar
         acc[ingress].acc_valid[vc]  = |acc_win[Stream];
         acc[ingress].acc_egress[vc] = '0;
         acc[ingress].acc_cls[vc]    = CLS_P;
+        acc[ingress].acc_tc[vc]     = '0;
         acc[ingress].acc_bcast[vc]  = 1'b0;
         for (int egress = 0; egress < NUM_EGRESS; egress++) begin
           if (acc_win[Stream][egress]) begin
             acc[ingress].acc_egress[vc] = PORT_W'(egress);
             acc[ingress].acc_cls[vc]    = gnt_cls[egress];
+            acc[ingress].acc_tc[vc]     = gnt_tc[egress];
             acc[ingress].acc_bcast[vc]  = gnt_bcast[egress];
           end
         end

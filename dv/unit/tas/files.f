@@ -4,6 +4,7 @@ rtl/if/cps_cand_if.sv
 rtl/if/cps_credit_if.sv
 rtl/if/cps_route_if.sv
 rtl/if/cps_grant_if.sv
+rtl/if/cps_admit_if.sv
 rtl/ram/fakeram7_256x256.sv
 rtl/ram/fakeram7_64x256.sv
 rtl/ram/fakeram7_256x32.sv

@@ -161,6 +161,8 @@ module tb;
       .ingress_slot(ingress_slot)
   );
 
+  cps_admit_if sched_admit[NUM_PORTS] ();
+
   for (genvar egress = 0; egress < NUM_PORTS; egress++) begin : g_sched
     cps_tas_sched #(
         .EGRESS       (egress),
@@ -190,6 +192,7 @@ module tb;
         .cand_stored (cand_stored),
         .stream_busy (stream_busy),
         .gate        (gate[egress]),
+        .adm         (sched_admit[egress]),
         .slot        (slot[egress]),
         .horizon_ns  (horizon_ns[egress])
     );

@@ -63,6 +63,7 @@ module tb_egress;
   cps_credit_if credit ();
   cps_route_if route ();
   cps_grant_if grant ();
+  cps_admit_if admit ();
 
   logic          [      TIME_W-1:0]                           now_ns;
   sched_cfg_t                                                 cfg;
@@ -133,6 +134,7 @@ module tb_egress;
       .backlog_dw  (backlog_dw),
       .link_end    (link_end),
       .prot_slot   (prot_slot),
+      .adm         (admit),
       .cand        (cand),
       .crd         (credit),
       .route       (route),

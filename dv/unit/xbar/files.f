@@ -1,5 +1,6 @@
 rtl/common/cps_pkg.sv
 rtl/if/cps_grant_if.sv
+rtl/if/cps_admit_if.sv
 rtl/if/cps_accept_if.sv
 rtl/if/cps_stream_if.sv
 rtl/if/cps_egress_if.sv

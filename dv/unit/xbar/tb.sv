@@ -170,6 +170,7 @@ module tb;
     assign gnt[egress].gnt_src = tput ? tas_gnt[egress].gnt_src : gnt_src[egress];
     assign gnt[egress].gnt_vc = tput ? tas_gnt[egress].gnt_vc : gnt_vc[egress];
     assign gnt[egress].gnt_cls = tput ? tas_gnt[egress].gnt_cls : gnt_cls[egress];
+    assign gnt[egress].gnt_tc = tput ? tas_gnt[egress].gnt_tc : '0;
     assign gnt[egress].gnt_bcast = tput ? tas_gnt[egress].gnt_bcast : 1'b0;
     assign gnt[egress].gnt_dcrd = tput ? tas_gnt[egress].gnt_dcrd : gnt_dcrd[egress];
     assign gnt[egress].gnt_beats = tput ? tas_gnt[egress].gnt_beats : gnt_beats[egress];
