@@ -83,6 +83,7 @@ typedef struct {
   int src;           /* ingress port, CM_LOCAL for the switch's own TLPs */
   uint64_t src_seq;  /* arrival order at the ingress */
   int vc, cls, ro, ido;
+  int tc;
   uint32_t id;       /* requester ID, completer ID of a completion */
   cm_cycle_t rx_sop, rx_eop;
   int nopt;

@@ -11,6 +11,7 @@ cm_exp_t *cm_exp_new(int src, uint64_t src_seq, int vc, const cps_tlp_t *tlp, cm
   exp->src = src;
   exp->src_seq = src_seq;
   exp->vc = vc;
+  exp->tc = tlp->tc;
   exp->cls = cps_tlp_class(tlp);
   exp->ro = (tlp->attr & CPS_ATTR_RO) != 0;
   exp->ido = (tlp->attr & CPS_ATTR_IDO) != 0;
@@ -143,7 +144,7 @@ static const char *class_name(int cls) {
   return cls == CPS_CLS_P ? "posted" : cls == CPS_CLS_NP ? "non-posted" : "completion";
 }
 
-/* 1 when `later` may not leave while `earlier` from the same ingress, egress and VC waits */
+/* 1 when `later` may not leave while `earlier` from the same ingress, egress and VC (on VC1, TC) waits */
 static int must_not_pass(const cm_exp_t *later, const cm_exp_t *earlier) {
   if (earlier->cls == CPS_CLS_P) {
     if (later->cls == CPS_CLS_P) return 1;
@@ -166,7 +167,8 @@ int cm_order_violation(const cm_exp_t *exp, int port, char *text, int size) {
   for (int i = 0; i < cm.nexp; i++) {
     cm_exp_t *earlier = cm.exp[i];
     if (earlier == exp || !earlier->ordered || earlier->src != exp->src || earlier->vc != exp->vc ||
-        earlier->src_seq >= exp->src_seq || !surely_leaves_at(earlier, port))
+        (exp->vc == 1 && earlier->tc != exp->tc) || earlier->src_seq >= exp->src_seq ||
+        !surely_leaves_at(earlier, port))
       continue;
     if (must_not_pass(exp, earlier) && earlier->overflow_maybe) {
       /* broken only if the earlier TLP was not an overflow, which shows when it leaves */
