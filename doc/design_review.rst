@@ -180,8 +180,12 @@ Second review
      - Two TCs share one VC1 queue, so a TLP of one TC waits behind another TC
        while its own slot passes.
      - high
-     - VC1 queues kept per TC.
-     - not built: VC1 queues are shared by every TC mapped to VC1
+     - VC1 queues and their posted order kept per TC. Each egress's schedule
+       gives the ordering units its admission per ingress and TC and its
+       guard band refusals, each (egress, class) offers its oldest eligible
+       TC head, a held head gives way to the next, and an offer that changes
+       without a pop is masked for a cycle.
+     - unit ``ord`` (slot and refusal cases), ``schedule``
    * - R6
      - Staging a new schedule while a commit is pending swaps in a table that
        is partly old and partly new.

@@ -303,8 +303,12 @@ Ordering
 --------
 
 TLPs from different ingress ports, or to different egress ports, are not
-ordered with each other. For TLPs from one ingress to one egress on one VC
-the switch keeps the base specification's ordering table:
+ordered with each other. For TLPs from one ingress to one egress the switch
+keeps the base specification's ordering table among the TLPs of one TC. On
+VC0 it keeps the table across TCs as well. On VC1 TLPs of different TCs are
+not ordered, so a TLP can leave ahead of an older TLP of another TC, for
+example when a protected slot admits its TC and not the other one. The table
+is:
 
 - A posted TLP never passes a posted TLP.
 - A non-posted request or a completion never passes a posted TLP, except a
@@ -321,7 +325,7 @@ the switch keeps the base specification's ordering table:
 switch itself makes are not ordered with each other.
 
 A broadcast message from the upstream port is ordered like a posted TLP with
-the posted TLPs to each downstream port. Two ingresses that race for the last
+the posted TLPs to each downstream port, on VC1 with those of every TC. Two ingresses that race for the last
 credit of an egress are served in either order, and the loser waits for the
 next credit.
 

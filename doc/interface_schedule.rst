@@ -209,13 +209,29 @@ active table names starts at the pins inside a slot that admits it: no
 earlier than 2 ns before the slot's start and before its end. One that could
 not start before the end waits for its next slot.
 
+VC1 TLPs of different TCs
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+VC1 TLPs wait per TC. A VC1 TLP waits for the older TLPs of its own ingress,
+egress, class and TC, and for the posted TLPs of that TC as the ordering
+rules require, but never for a TLP of another TC. An older TLP of another
+TC that the slot in force does not admit, or that the guard band holds
+because it does not fit, therefore never keeps a TLP out of the slot that
+admits it.
+
+Of the VC1 TLPs of one ingress and class that may start on an egress, the
+switch offers the oldest first. One that the guard band holds gives way to
+the next, so the order in which VC1 TLPs of different TCs leave is free and
+only the order within a TC can be checked. For example,
+a slot that admits TCs 5 and 6 of one ingress sends a short TC5 write from
+that ingress in the slot while an older 512-byte TC6 write does not fit
+before the slot's end.
+
 Rules for software
 ~~~~~~~~~~~~~~~~~~
 
 - Protected slots on two egresses that overlap in time must not name the
   same ingress port and TC, because one VC1 read stream cannot serve both.
-- VC1 queues are not kept per TC. A VC1 TLP that waits for its slot holds
-  every later VC1 TLP of the same ingress, class and egress, whatever its TC.
 - A commit should leave at least MIN_LEAD. Its reset value covers the L1
   exit latency of 4 us, 2 us for L1 entry, the check and first walk of a full
   table (960 ns), the longest TLP at Gen4 x4 (69 ns) and the grant-to-pins

@@ -107,8 +107,8 @@ register files, a data store (beats 1 to n-1, two beats a cell) in a
 single-port RAM, a free list of head entries and one of cells, next-cell
 links, descriptors and VOQ next links in flops.
 
-- Enqueue. A TLP is linked into its VOQ (``egress``, ``vc``, ``cls``) either
-  at its sop, if a spare is free (cut-through), or at its good eop
+- Enqueue. A TLP is linked into its VOQ (``egress``, ``vc``, ``cls``, and on
+  VC1 ``tc``) either at its sop, if a spare is free (cut-through), or at its good eop
   (store-and-forward). The spare pool per VC holds ``SPARE_TLPS_VCx`` entries
   and ``MAX_TLP_CELLS`` cells each. A cut-through TLP holds one spare from
   its sop until its eop arrives good, or, if it ends nullified or in error,
@@ -148,8 +148,22 @@ links, descriptors and VOQ next links in flops.
   the bit over the ingress ports for the up report.
 - The list state of the queues is held in arrays of ``2**LIST_W`` entries,
   so that every value of a list index reads an entry. Only the first
-  ``NUM_EGRESS * NUM_CLS + 1`` are ever written, and the checker asserts that
-  every enqueue and accept names one of them.
+  ``NUM_EGRESS * NUM_CLS * LANES + 1`` are ever written, and the checker
+  asserts that every enqueue and accept names one of them. ``LANES`` is 1 on
+  VC0 and ``NUM_TC`` on VC1.
+- VC1 has one queue per (egress, class, TC), 216 in the large build. A
+  descriptor register per queue head, as on VC0, would cost about 14,000
+  flops a port there, so VC1 keeps one descriptor copy per head entry (16) instead,
+  written at the enqueue, and reads it by entry for the stream and the
+  broadcast head. The store's descriptor read after a pop is not used on
+  VC1.
+- VC1 shows its queue heads to ``cps_ord`` by entry (``tc_head``,
+  ``tc_desc``, ``tc_stored``, ``tc_killed``), because the ordering unit works
+  on entries. ``tc_head`` is a register per entry, set when the entry becomes
+  the head of its TC queue (an enqueue into an empty queue, or the pop of the
+  entry ahead of it) and cleared at its own pop. ``head_valid`` tells for
+  both VCs whether any queue of an (egress, class) holds a TLP, and the
+  accept's ``acc_tc`` names the TC queue to pop.
 - A TLP is freed after its last beat (or its abort beat) has been taken by
   the crossbar. Its credits are returned when it is freed if its end status
   is known and is ``END_GOOD`` or ``END_ERR``; if the end has not arrived
@@ -166,9 +180,11 @@ links, descriptors and VOQ next links in flops.
 Ordering: cps_ord
 -----------------
 
-One instance per ingress port. It keeps, per (egress, store VC), a posted
-enqueue counter and a posted dispatch counter, and per head entry the stamp
-of non-posted and completion TLPs and a sticky *reached* bit.
+One instance per ingress port, with ``cps_ord_vc`` for VC0 and
+``cps_ord_tc`` for VC1. On VC0 it keeps, per egress, a posted enqueue
+counter and a posted dispatch counter, and per head entry the stamp of
+non-posted and completion TLPs and a sticky *reached* bit. VC1 is described
+at the end of this section.
 
 - A posted enqueue increments the enqueue counter of its queue. An NP or Cpl
   enqueue is stamped with that counter; its reached bit is set at enqueue
@@ -199,6 +215,46 @@ of non-posted and completion TLPs and a sticky *reached* bit.
 - Blocked ports are not gated here, because ``cps_rx`` discards or completes
   whatever is routed to them.
 
+On VC1 the queues are kept per TC, but the scheduler still sees one candidate
+per (egress, class). ``cps_ord_tc`` works on the 16 head entries of the VC1
+store rather than on counters, which per (egress, TC) would cost more than
+the entries themselves.
+
+- Age. A 16 by 16 bit matrix records which entries were queued before which.
+  An enqueue sets its own row to every other entry and clears its column.
+- Order. At the enqueue of a request or completion, the unit records the
+  posted entries of the same egress and TC that are queued ahead of it and
+  not popped in that cycle, and clears each one as it is popped. The TLP may
+  go once none is left. A completion with RO records none, and so does a
+  TLP with IDO when none of those posted TLPs carries its ID. Posted TLPs
+  record nothing, since their queue keeps them in order.
+- Broadcasts keep the VC0 scheme, with the stamp and reached bit per entry.
+  A copy waits while a posted TC head of its egress, of any TC, is older
+  than the broadcast.
+- Eligibility per entry: the entry heads its TC queue, is not killed or
+  popped in this cycle, its order and broadcast bits allow it, the credits of
+  its (egress, class) fit (registered as on VC0) and the egress's schedule
+  admits its TC from this ingress now (``cps_admit_if.admit``).
+- Offer. Each (egress, class) offers the oldest eligible entry, preferring
+  those that the guard band has not held. The offer, its descriptor and its
+  stored bit are registered together with the eligibility.
+- An eligible offer changes to another entry only through a cycle in which
+  it is not eligible: in the cycle in which the choice moves without a pop,
+  the old entry stays registered with its eligibility cleared, and the new
+  entry follows a cycle later. A grant of the old entry is answered in the
+  cycle after it is made, and ``cps_tas_egress`` and ``cps_top`` read the
+  candidate's stored bit in that cycle, so they always read the granted
+  entry's.
+- Refusals. When the registered offer is eligible and the guard band's gate
+  for it is closed (``cps_admit_if.refuse``), the entry is marked held. A
+  held entry is offered only while no unheld entry of its (egress, class) is
+  eligible, and the marks of an egress are dropped when its admission mask
+  changes, at a slot boundary, or when the entry is queued again. From the
+  refusal the next entry is offered three cycles later: one for the mark,
+  one masked cycle and one for the new offer's register.
+- Area in the large build, per port: the age matrix and the order marks are
+  512 flops, the offers 27 descriptor registers as on VC0.
+
 Egress scheduler: cps_tas
 -------------------------
 
@@ -215,6 +271,8 @@ ingresses and store VCs and registers it as the grant.
   against the pool, one bit wider than the counters. A candidate without
   data always passes it.
 - A candidate is not granted again while its own grant is in flight.
+- The grant carries the winner's TC (``gnt_tc``), which the crossbar passes
+  on as ``acc_tc`` so that the buffer pops that TC's queue on VC1.
 - Only candidates that the schedule's gate opens take part. Of those, VC1
   (link VC) candidates are served before VC0. VC0 is served by weighted round
   robin over ingress ports with the egress's weights from the registers;
@@ -225,6 +283,16 @@ ingresses and store VCs and registers it as the grant.
 Each egress port's ``cps_tas`` sits in a ``cps_tas_egress`` with its
 time-aware part, ``cps_tas_sched``. The local sink's arbiter has no schedule,
 so its gate is always open and its weights are equal.
+
+``cps_tas_sched`` gives the ordering units of every ingress port its VC1
+admission on ``cps_admit_if``. ``admit[i][t]`` is the gate's slot rule for
+ingress ``i`` and TC ``t``, without the guard band's length and stream
+terms: every TC when the schedule is disabled, the covering slot's TCs
+when it names the ingress, and otherwise the TCs that no protected slot
+names for the ingress. It is formed from the guard's stage 4 registers, one
+cycle ahead of the gates, so that the ordering unit's registered offer
+lines up with the gate that judges it. ``refuse[i][c]`` is the closed gate of
+ingress ``i``'s VC1 candidate of class ``c``.
 
 ============================ ===================================================
 block                        function

@@ -24,7 +24,7 @@ transaction-layer interfaces of its ports and the data link layers.
   to Type 0 conversion, malformed and unsupported-request checks.
 - Per-port ingress buffers per VC: head store in 1R1W register files, data
   store in two-beat cells of single-port SRAM, linked-list virtual output
-  queues per egress, VC and class, cut-through with a spare pool so that a
+  queues per egress, VC and class (and TC on VC1), cut-through with a spare pool so that a
   nullified TLP never takes the space of the next one.
 - Producer-consumer ordering with posted stamps and sticky reached bits, RO
   and IDO, broadcasts ordered on every downstream port.
@@ -168,8 +168,6 @@ fail `make test`. The list below also holds what is not built or not run.
   `m8_spread`).
 - The flush of every port waits while a link partner that UR completions
   go to holds `tx_ready` low, because the UR records leave in order.
-- VC1 queues are shared by every TC mapped to VC1, so a TLP of one TC can
-  wait behind another TC while its own slot passes (review R5).
 - Only the receive units (`cps_rx`) are behind clock gates. The buffer,
   ordering, crossbar and egress registers load only with valid data but stay
   on the free clock.
