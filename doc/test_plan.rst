@@ -17,7 +17,7 @@ Every top-level test checks these, whatever its stimulus:
 - no TLP is lost or duplicated (the model's outstanding list is empty after
   the drain);
 - no ordering rule is broken within a TC (the model's ordering table, per
-  ingress, egress and VC);
+  ingress, egress and VC, and on VC1 per TC);
 - link-partner credits are never overrun (each link partner checks its own
   limits);
 - no parity error leaves as good data (the model accepts a nullified or
@@ -467,8 +467,14 @@ rx      decode, checks, routing tables, events, credits, against rules
         written in the testbench
 buf     random TLPs through both VCs, cut-through and store-and-forward,
         nullify and errors, stream back-pressure, against a queue model
-ord     ordering against a reference of the ordering table, with broadcasts
-        and killed heads
+        with the VC1 queues per TC
+ord     ordering against a reference of the ordering table (within a TC on
+        VC1), with broadcasts, killed heads, and VC1 admission and guard band
+        refusals drawn at random. A VC1 offer that changes without a pop
+        while eligible, or offers a TC not admitted, is an error. Directed:
+        a TC6 slot opens with an older TC7 write queued and the TC6 write
+        leaves in it, and an older 512-byte TC6 write held by the guard band
+        lets a TC5 write of the same slot leave
 xbar    grant and accept, back-pressure, parity actions with their counts
         and containments, injections at both crossbar hops, source reset, and
         the matching's throughput with the real arbiter and egress unit.
@@ -503,8 +509,14 @@ rx       decode, checks, routing tables, events, credits, against rules
          written in the testbench
 buf      random TLPs through both VCs, cut-through and store-and-forward,
          nullify and errors, stream back-pressure, against a queue model
-ord      ordering against a reference of the ordering table, with broadcasts
-         and killed heads
+         with the VC1 queues per TC
+ord      ordering against a reference of the ordering table (within a TC on
+         VC1), with broadcasts, killed heads, and VC1 admission and guard band
+         refusals drawn at random. A VC1 offer that changes without a pop
+         while eligible, or offers a TC not admitted, is an error. Directed:
+         a TC6 slot opens with an older TC7 write queued and the TC6 write
+         leaves in it, and an older 512-byte TC6 write held by the guard band
+         lets a TC5 write of the same slot leave
 xbar     grant and accept, back-pressure, parity actions with their counts
          and containments, injections at both crossbar hops, source reset, and
          the matching's throughput with the real arbiter and egress unit
