@@ -467,3 +467,34 @@ marked open, with what they need when they are built.
        not split and still uses the specification's write time, so
        MIN_LEAD stays as specified.
      - ``pm`` unit test, ``l1_slot``, ``sched_lead``, ``sched_commit``
+
+Review of the VC1 queues per TC
+-------------------------------
+
+The change that keeps the VC1 queues per TC (R5) was reviewed with the other
+closure changes by one reviewer who had no part in them, from the
+requirements and the changed plan only.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R5-1
+     - Egress 3's slot admits ingress 1 with TCs 5 and 6. The TC6 head is an
+       older 512-byte write that the guard band holds. If the ordering unit
+       offers only the oldest admitted head, the TC5 write that fits misses
+       its slot. An offer that changes at a slot boundary without a pop
+       leaves the registered eligibility of the previous head.
+     - high
+     - Eligibility per TC head covers order, credits and admission per
+       ingress and TC. The offer is the oldest eligible head and gives way
+       to the next after a guard band refusal. An eligible offer changes
+       only through a cycle in which it is not eligible, the grant carries
+       the TC and the accept pops that TC's queue. The checker asserts the
+       masked cycle.
+     - unit ``ord`` (refusal case and the offer check), ``schedule``
