@@ -184,9 +184,13 @@ fail `make test`. The list below also holds what is not built or not run.
   queued at the upstream port, a few cycles after its pins, and the count
   of PME_TO_Ack owed stops at 3. The reference model leaves a message
   optional when an enable changes within 16 cycles of its error.
-- Mutants: the table has 30 rows after the second draw, and `make mutants`
-  kills 25 of them, all of which are in CI. Three survivors are proved
-  equivalent (`dv/mutants/prove.py`). Two are waived, one because it
+- Mutants: the table had 30 rows after the second draw, and `make mutants`
+  killed 25 of them, all of which are in CI. Row D1_12 left the table when
+  the VC1 queues per TC removed its line, and no row has been drawn in its
+  place yet. The rows in the ordering, buffer queue and scheduler files
+  (D1_03, D1_13, D1_18, D1_20, D1_24, D1_29) were run again after the
+  change and are still killed. Three survivors are proved equivalent
+  (`dv/mutants/prove.py`). Two are waived, one because it
   changes only an elaboration check and one because it is a reset value
   that no request can read (reasons in `dv/mutants/waivers.tsv`).
 - Coverage and formal proofs are not set up. Under Verilator only `smoke`
