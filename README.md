@@ -24,7 +24,7 @@ transaction-layer interfaces of its ports and the data link layers.
   to Type 0 conversion, malformed and unsupported-request checks.
 - Per-port ingress buffers per VC: head store in 1R1W register files, data
   store in two-beat cells of single-port SRAM, linked-list virtual output
-  queues per egress, VC and class, cut-through with a spare pool so that a
+  queues per egress, VC and class (and TC on VC1), cut-through with a spare pool so that a
   nullified TLP never takes the space of the next one.
 - Producer-consumer ordering with posted stamps and sticky reached bits, RO
   and IDO, broadcasts ordered on every downstream port.
@@ -168,8 +168,6 @@ fail `make test`. The list below also holds what is not built or not run.
   `m8_spread`).
 - The flush of every port waits while a link partner that UR completions
   go to holds `tx_ready` low, because the UR records leave in order.
-- VC1 queues are shared by every TC mapped to VC1, so a TLP of one TC can
-  wait behind another TC while its own slot passes (review R5).
 - Only the receive units (`cps_rx`) are behind clock gates. The buffer,
   ordering, crossbar and egress registers load only with valid data but stay
   on the free clock.
@@ -186,9 +184,13 @@ fail `make test`. The list below also holds what is not built or not run.
   queued at the upstream port, a few cycles after its pins, and the count
   of PME_TO_Ack owed stops at 3. The reference model leaves a message
   optional when an enable changes within 16 cycles of its error.
-- Mutants: the table has 30 rows after the second draw, and `make mutants`
-  kills 25 of them, all of which are in CI. Three survivors are proved
-  equivalent (`dv/mutants/prove.py`). Two are waived, one because it
+- Mutants: the table had 30 rows after the second draw, and `make mutants`
+  killed 25 of them, all of which are in CI. Row D1_12 left the table when
+  the VC1 queues per TC removed its line, and no row has been drawn in its
+  place yet. The rows in the ordering, buffer queue and scheduler files
+  (D1_03, D1_13, D1_18, D1_20, D1_24, D1_29) were run again after the
+  change and are still killed. Three survivors are proved equivalent
+  (`dv/mutants/prove.py`). Two are waived, one because it
   changes only an elaboration check and one because it is a reset value
   that no request can read (reasons in `dv/mutants/waivers.tsv`).
 - Coverage and formal proofs are not set up. Under Verilator only `smoke`
