@@ -1467,7 +1467,7 @@ module cps_buf_tb;
   task automatic inject_accept(input int vc, input int id);
     accept_t item;
     item.due = cycle + 1;
-    item.list = list_of(tlps[id].desc.bcast, tlps[id].desc.egress, tlps[id].desc.cls);
+    item.list = list_of(vc, tlps[id].desc);
     item.egress = int'(tlps[id].desc.egress);
     last_due[vc] = item.due;
     in_flight[vc].push_back(item);
