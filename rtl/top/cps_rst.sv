@@ -6,10 +6,12 @@ module cps_rst
     input  logic                      rst_n,
     input  logic [NUM_PORTS-1:0][1:0] link_state,
     input  logic [NUM_PORTS-1:0]      sec_bus_reset,
-    input  logic [NUM_PORTS-1:0]      queued,         // a queue or the local port holds a TLP for it
-    input  logic [NUM_PORTS-1:0]      egress_idle,    // nothing accepted for it is unfinished
+    input  logic [NUM_PORTS-1:0]      queued,            // a queue or the local port holds a TLP for it
+    input  logic [NUM_PORTS-1:0]      egress_idle,       // nothing accepted for it is unfinished
     output logic                      pcie_rst_n,
     output logic [NUM_PORTS-1:0]      slice_rst_n,
+    output logic                      pcie_rst_next_n,   // the values the two take at the next edge
+    output logic [NUM_PORTS-1:0]      slice_rst_next_n,
     output logic [NUM_PORTS-1:0]      port_up,
     output logic [NUM_PORTS-1:0]      link_rst_req
 );
@@ -47,14 +49,18 @@ module cps_rst
 
   // SLICE RESETS
   // The hot reset reaches port 0 through its own link_down and every other
-  // port through reset_cause.
+  // port through reset_cause. The crossbar registers its accept rules from
+  // the next values, so that the wide reset nets stay off its accept path.
+  assign pcie_rst_next_n  = rst_n && !hot_reset;
+  assign slice_rst_next_n = rst_n ? ~(link_down | link_rst_req | reset_cause) : '0;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pcie_rst_n  <= 1'b0;
       slice_rst_n <= '0;
     end else begin
-      pcie_rst_n  <= !hot_reset;
-      slice_rst_n <= ~(link_down | link_rst_req | reset_cause);
+      pcie_rst_n  <= pcie_rst_next_n;
+      slice_rst_n <= slice_rst_next_n;
     end
   end
 

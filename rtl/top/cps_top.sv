@@ -110,22 +110,26 @@ module cps_top
   // RESETS
   logic                 pcie_rst_n;
   logic [NUM_PORTS-1:0] slice_rst_n;
+  logic                 pcie_rst_next_n;
+  logic [NUM_PORTS-1:0] slice_rst_next_n;
   logic [NUM_PORTS-1:0] port_up;
   logic [NUM_PORTS-1:0] sec_bus_reset;
   logic [NUM_PORTS-1:0] egress_queued;
   logic [NUM_PORTS-1:0] egress_drained;
 
   cps_rst u_rst (
-      .clk          (clk),
-      .rst_n        (rst_n),
-      .link_state   (link_state),
-      .sec_bus_reset(sec_bus_reset),
-      .queued       (egress_queued),
-      .egress_idle  (egress_drained),
-      .pcie_rst_n   (pcie_rst_n),
-      .slice_rst_n  (slice_rst_n),
-      .port_up      (port_up),
-      .link_rst_req (link_rst_req)
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .link_state      (link_state),
+      .sec_bus_reset   (sec_bus_reset),
+      .queued          (egress_queued),
+      .egress_idle     (egress_drained),
+      .pcie_rst_n      (pcie_rst_n),
+      .slice_rst_n     (slice_rst_n),
+      .pcie_rst_next_n (pcie_rst_next_n),
+      .slice_rst_next_n(slice_rst_next_n),
+      .port_up         (port_up),
+      .link_rst_req    (link_rst_req)
   );
 
   // UNIT INTERFACES
@@ -411,6 +415,7 @@ module cps_top
       .clk            (clk),
       .rst_n          (pcie_rst_n),
       .src_rst_n      (fabric_rst_n),
+      .src_rst_next_n ({pcie_rst_next_n, slice_rst_next_n}),
       .beat_room      (egress_beat_room),
       .tlp_room       (egress_tlp_room),
       .cand           (cand),

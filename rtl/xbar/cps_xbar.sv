@@ -7,6 +7,8 @@ module cps_xbar
     parameter int EGQ_DEPTH = 4,
     parameter int STREAM_WAIT = 8,
     parameter int HUNGRY_ROOM = EGRESS_BUFFER_BEATS - 2 * MAX_TLP_BEATS,
+    parameter int DUE_AGE = 512,
+    parameter int HOLD_CYCLES = 512,
     localparam int NUM_STREAMS = NUM_EGRESS * NUM_VC,
     localparam int STREAM_W = $clog2(NUM_STREAMS),
     localparam int STREAM_SLOTS = 1 << STREAM_W,
@@ -16,6 +18,7 @@ module cps_xbar
     input logic                  clk,
     input logic                  rst_n,
     input logic [NUM_EGRESS-1:0] src_rst_n,
+    input logic [NUM_EGRESS-1:0] src_rst_next_n, // src_rst_n of the next cycle
 
     // EGRESS BUFFER ROOM, registered
     input logic [BEAT_ROOM_W-1:0] beat_room[NUM_PORTS],
@@ -55,16 +58,20 @@ module cps_xbar
   logic [NUM_EGRESS-1:0] gnt_stored;
   logic [NUM_EGRESS-1:0] gnt_acc;
   logic [NUM_EGRESS-1:0] may_grant;
-  logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] backlog;
   logic [NUM_EGRESS-1:0] hungry;
-  logic [NUM_EGRESS-1:0] empty;  // nothing matched and the whole buffer free
-  logic [NUM_EGRESS-1:0][RESERVE_W-1:0] reserved;  // beats matched or in the egress buffer
+  logic [NUM_EGRESS-1:0] hungry_q;
+  logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] backlog_next;
+  logic [NUM_EGRESS-1:0] empty_next;  // nothing matched and the whole buffer free
+  logic [NUM_EGRESS-1:0][RESERVE_W-1:0] reserved_next;  // beats matched or in the egress buffer
   logic [STREAM_W-1:0] gnt_stream[NUM_EGRESS];
 
   // MATCHING
   logic [NUM_EGRESS-1:0] gnt_req[NUM_STREAMS];  // egresses whose grant names the stream
   logic [NUM_EGRESS-1:0] head_elig[NUM_STREAMS];  // egresses the stream has an eligible head for
   logic [NUM_EGRESS-1:0] acc_win[NUM_STREAMS];
+  logic [NUM_STREAMS-1:0] stream_open;  // the stream's queue can take a TLP
+  logic [NUM_EGRESS-1:0] stream_due[NUM_STREAMS];  // egresses the stream takes first
+  logic [NUM_STREAMS-1:0] stream_hold;  // the stream takes due egresses only
 
   // INPUT REGISTERS
   // The arrays have a slot for every stream number, so the egress mux never reads past their end.
@@ -159,35 +166,41 @@ module cps_xbar
         .STREAM_WAIT(STREAM_WAIT),
         .ANY_EGRESS (stream % NUM_VC == 1 && VC1_SCARCE),
         .BACKLOG_W  (BACKLOG_W),
-        .RESERVE_W  (RESERVE_W)
+        .RESERVE_W  (RESERVE_W),
+        .DUE_AGE    (DUE_AGE),
+        .HOLD_CYCLES(HOLD_CYCLES)
     ) u_stream (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .src_rst_n   (src_rst_n[stream/NUM_VC]),
-        .gnt_req     (gnt_req[stream]),
-        .gnt_beats   (gnt_beats),
-        .gnt_stored  (gnt_stored),
-        .head_elig   (head_elig[stream]),
-        .acc_win     (acc_win[stream]),
-        .egr_backlog (backlog),
-        .egr_hungry  (hungry),
-        .egr_reserved(reserved),
-        .egr_empty   (empty),
-        .strm        (strm[stream]),
-        .in_valid    (in_valid[stream]),
-        .in_egress   (in_egress[stream]),
-        .in_beat     (in_beat[stream]),
-        .in_desc     (in_desc[stream]),
-        .in_desc_par (in_desc_par[stream]),
-        .in_abort    (in_abort[stream]),
-        .in_lane_err (in_lane_err[stream]),
-        .in_desc_err (in_desc_err[stream]),
-        .in_take     (in_take[stream]),
-        .in_cut      (in_cut[stream]),
-        .inject_kind (inject.kind),
-        .inject_want (inject_want[stream]),
-        .inject_take (inject_take[stream]),
-        .inject_fire (inject_select[stream])
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .src_rst_n     (src_rst_n[stream/NUM_VC]),
+        .src_rst_next_n(src_rst_next_n[stream/NUM_VC]),
+        .gnt_req       (gnt_req[stream]),
+        .gnt_beats     (gnt_beats),
+        .gnt_stored    (gnt_stored),
+        .head_elig     (head_elig[stream]),
+        .acc_win       (acc_win[stream]),
+        .egr_backlog   (backlog_next),
+        .egr_hungry    (hungry_q),
+        .egr_reserved  (reserved_next),
+        .egr_empty     (empty_next),
+        .open          (stream_open[stream]),
+        .due           (stream_due[stream]),
+        .hold          (stream_hold[stream]),
+        .strm          (strm[stream]),
+        .in_valid      (in_valid[stream]),
+        .in_egress     (in_egress[stream]),
+        .in_beat       (in_beat[stream]),
+        .in_desc       (in_desc[stream]),
+        .in_desc_par   (in_desc_par[stream]),
+        .in_abort      (in_abort[stream]),
+        .in_lane_err   (in_lane_err[stream]),
+        .in_desc_err   (in_desc_err[stream]),
+        .in_take       (in_take[stream]),
+        .in_cut        (in_cut[stream]),
+        .inject_kind   (inject.kind),
+        .inject_want   (inject_want[stream]),
+        .inject_take   (inject_take[stream]),
+        .inject_fire   (inject_select[stream])
     );
 
     // Either VC stream of the named port can take the injection, VC0 first when both enter at
@@ -267,7 +280,18 @@ module cps_xbar
     end
   end
 
+  // A preference only, so a cycle old
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hungry_q <= '0;
+    end else begin
+      hungry_q <= hungry;
+    end
+  end
+
   // EGRESSES
+  // The streams decide their accept rules a cycle ahead, from the egress state of the next cycle.
+  // The buffer room is a cycle old, so a beat that may have left the buffer is taken off.
   for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_egress
     logic [BEAT_ROOM_W-1:0] room_beats;
     logic [ TLP_ROOM_W-1:0] room_tlps;
@@ -276,19 +300,22 @@ module cps_xbar
     if (egress == LOCAL_PORT) begin : g_local
       assign room_beats = BEAT_ROOM_W'(EGRESS_BUFFER_BEATS);
       assign room_tlps = TLP_ROOM_W'(EGRESS_BUFFER_TLPS);
-      assign reserved[egress] = RESERVE_W'(backlog[egress]);
+      assign reserved_next[egress] = RESERVE_W'(backlog_next[egress]);
     end else begin : g_port
       logic [RESERVE_W-1:0] buffer_used;
+      logic [RESERVE_W-1:0] buffer_least;
 
       // Matched beats are reserved in the buffer too, unless no buffer stands behind the port
       assign room_beats = beat_room[egress];
       assign room_tlps = tlp_room[egress];
       assign buffer_used = RESERVE_W'(EGRESS_BUFFER_BEATS) - RESERVE_W'(beat_room[egress]);
-      assign reserved[egress] = (buffer_used > RESERVE_W'(backlog[egress])) ? buffer_used : RESERVE_W'(backlog[egress]);
+      assign buffer_least = buffer_used - RESERVE_W'(buffer_used != '0);
+      assign reserved_next[egress] = (buffer_least > RESERVE_W'(backlog_next[egress])) ? buffer_least
+                                                                                      : RESERVE_W'(backlog_next[egress]);
     end
 
     assign hungry[egress] = room_beats >= BEAT_ROOM_W'(HUNGRY_ROOM);
-    assign empty[egress]  = backlog[egress] == '0 && room_beats == BEAT_ROOM_W'(EGRESS_BUFFER_BEATS);
+    assign empty_next[egress] = backlog_next[egress] == '0 && room_beats == BEAT_ROOM_W'(EGRESS_BUFFER_BEATS);
 
     cps_xbar_egress #(
         .EGRESS   (egress),
@@ -306,7 +333,7 @@ module cps_xbar
         .gnt_beats      (gnt_beats[egress]),
         .gnt_acc        (gnt_acc[egress]),
         .may_grant      (may_grant[egress]),
-        .backlog        (backlog[egress]),
+        .backlog_next   (backlog_next[egress]),
         .beat_room      (room_beats),
         .tlp_room       (room_tlps),
         .in_valid       (in_valid),

@@ -1,6 +1,8 @@
 // Binds the crossbar checker.
 bind cps_xbar cps_xbar_checker #(
-    .EGQ_DEPTH(EGQ_DEPTH)
+    .EGQ_DEPTH  (EGQ_DEPTH),
+    .DUE_AGE    (DUE_AGE),
+    .HOLD_CYCLES(HOLD_CYCLES)
 ) u_checker (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -12,6 +14,9 @@ bind cps_xbar cps_xbar_checker #(
     .err_event     (err_event),
     .acc_win       (acc_win),
     .gnt_acc       (gnt_acc),
+    .stream_open   (stream_open),
+    .stream_due    (stream_due),
+    .stream_hold   (stream_hold),
     .beat_room     (beat_room),
     .tlp_room      (tlp_room),
     .inject_armed  (inject.armed),

@@ -3,6 +3,8 @@ module cps_xbar_checker
   import cps_pkg::*;
 #(
     parameter  int EGQ_DEPTH   = 4,
+    parameter  int DUE_AGE     = 512,
+    parameter  int HOLD_CYCLES = 512,
     localparam int NUM_STREAMS = NUM_EGRESS * NUM_VC
 ) (
     input logic                  clk,
@@ -17,6 +19,11 @@ module cps_xbar_checker
 
     input logic [NUM_EGRESS-1:0] acc_win[NUM_STREAMS],
     input logic [NUM_EGRESS-1:0] gnt_acc,
+
+    // BOUNDED WAIT
+    input logic [NUM_STREAMS-1:0] stream_open,
+    input logic [ NUM_EGRESS-1:0] stream_due [NUM_STREAMS],
+    input logic [NUM_STREAMS-1:0] stream_hold,
 
     input logic [BEAT_ROOM_W-1:0] beat_room[NUM_PORTS],
     input logic [ TLP_ROOM_W-1:0] tlp_room [NUM_PORTS],
@@ -43,6 +50,13 @@ module cps_xbar_checker
   end
 
   localparam int STREAM_COUNT_W = 3;
+
+  // Bounded wait: cycles between two grants of an egress to a stream, and for the queue of a
+  // holding stream to open, that the bound assumes
+  localparam int GRANT_GAP = 2 * NUM_EGRESS * NUM_VC * NUM_CLS;
+  localparam int DRAIN_CYCLES = HOLD_CYCLES - 2 * GRANT_GAP;
+  localparam int WAIT_BOUND = NUM_EGRESS * (DUE_AGE + HOLD_CYCLES);
+  localparam int WAIT_W = $clog2(WAIT_BOUND + 2);
   localparam int EGRESS_COUNT_W = $clog2(EGQ_DEPTH + 3);
 
   logic [NUM_STREAMS-1:0] strm_end;
@@ -97,6 +111,65 @@ module cps_xbar_checker
           gnt[egress].gnt_valid && gnt[egress].gnt_src == PORT_W'(Ingress) && gnt[egress].gnt_vc == 1'(Vc)
           && acc[Ingress].acc_egress[Vc] == PORT_W'(egress) && acc[Ingress].acc_cls[Vc] == gnt[egress].gnt_cls
           && acc[Ingress].acc_bcast[Vc] == gnt[egress].gnt_bcast);
+    end
+
+    // BOUNDED WAIT
+    // A due egress that grants an open stream is taken or loses to another due egress, and a
+    // holding stream takes due egresses only.
+    logic [NUM_EGRESS-1:0] granted;
+
+    for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_granted
+      assign granted[egress] = gnt[egress].gnt_valid && gnt[egress].gnt_src == PORT_W'(Ingress)
+          && gnt[egress].gnt_vc == 1'(Vc);
+    end
+
+    a_due_taken :
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+        |(granted & stream_due[stream]) && stream_open[stream] |-> |(acc_win[stream] & stream_due[stream]));
+
+    a_due_first :
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+        |(acc_win[stream] & ~stream_due[stream]) |-> (granted & stream_due[stream]) == '0);
+
+    a_hold_due_only :
+    assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+        stream_hold[stream] |-> (acc_win[stream] & ~stream_due[stream]) == '0);
+
+    // The wait of a declined head, in cycles from the first decline. The bound holds while the
+    // egress grants the stream again within GRANT_GAP cycles and the stream's queue, once it
+    // holds, opens within DRAIN_CYCLES; a wait in which either fails is not checked.
+    for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_wait
+      logic [WAIT_W-1:0] wait_cycles;
+      logic [WAIT_W-1:0] gap_cycles;
+      logic [WAIT_W-1:0] closed_cycles;
+      logic              waiting;
+      logic              exempt;
+
+      always_ff @(posedge clk) begin
+        if (!rst_n || !src_rst_n[Ingress] || acc_win[stream][egress]) begin
+          waiting       <= 1'b0;
+          exempt        <= 1'b0;
+          wait_cycles   <= '0;
+          gap_cycles    <= '0;
+          closed_cycles <= '0;
+        end else if (waiting || granted[egress]) begin
+          waiting       <= 1'b1;
+          wait_cycles   <= wait_cycles + WAIT_W'(1);
+          gap_cycles    <= granted[egress] ? '0 : gap_cycles + WAIT_W'(1);
+          closed_cycles <= stream_hold[stream] && !stream_open[stream] ? closed_cycles + WAIT_W'(1) : '0;
+          if (gap_cycles > WAIT_W'(GRANT_GAP) || closed_cycles > WAIT_W'(DRAIN_CYCLES)) begin
+            exempt <= 1'b1;
+          end
+        end
+      end
+
+      a_bounded_wait :
+      assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+          waiting && !exempt |-> wait_cycles <= WAIT_W'(WAIT_BOUND));
+
+      c_due_wait :
+      cover property (@(posedge clk) disable iff (!reset_seen || !rst_n)
+          acc_win[stream][egress] && stream_due[stream][egress]);
     end
 
     c_second_tlp :

@@ -23,7 +23,7 @@ module cps_xbar_egress
     input  logic [  BEATS_W-1:0] gnt_beats,
     input  logic                 gnt_acc,
     output logic                 may_grant,
-    output logic [BACKLOG_W-1:0] backlog,    // beats of matched TLPs not yet through the mux
+    output logic [BACKLOG_W-1:0] backlog_next, // beats of matched TLPs not yet through the mux, next cycle
 
     // EGRESS BUFFER ROOM, registered
     input logic [BEAT_ROOM_W-1:0] beat_room,
@@ -71,6 +71,7 @@ module cps_xbar_egress
   logic      [SOURCE_SLOTS-1:0] source_rst_n;
 
   // EGRESS QUEUE
+  logic      [   BACKLOG_W-1:0] backlog;  // beats of matched TLPs not yet through the mux
   logic      [     COUNT_W-1:0] queue_count;
   logic      [     INDEX_W-1:0] head;
   logic      [     INDEX_W-1:0] tail;
@@ -165,6 +166,9 @@ module cps_xbar_egress
   assign front_started = front_moved != '0;
   assign front_left = (entry_beats[head] > front_moved) ? entry_beats[head] - front_moved : '0;
 
+  assign backlog_next = backlog + (push ? BACKLOG_W'(gnt_beats) : '0)
+      - (retire ? BACKLOG_W'(front_left) : BACKLOG_W'(take && front_left != '0));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       queue_count <= '0;
@@ -179,8 +183,7 @@ module cps_xbar_egress
         head <= next_index(head);
       end
       queue_count <= queue_count + COUNT_W'(push) - COUNT_W'(retire);
-      backlog <= backlog + (push ? BACKLOG_W'(gnt_beats) : '0)
-                 - (retire ? BACKLOG_W'(front_left) : BACKLOG_W'(take && front_left != '0));
+      backlog     <= backlog_next;
     end
   end
 

@@ -84,6 +84,7 @@ module tb;
   logic                    rst_n;
   logic                    tx_rst_n;
   logic   [NUM_EGRESS-1:0] src_rst_n;
+  logic   [NUM_EGRESS-1:0] src_rst_next_n;  // the value src_rst_n takes at the next edge
   longint                  cycle;
   int                      errors;
 
@@ -109,6 +110,8 @@ module tb;
   logic [BEATS_W-1:0] gnt_beats[NUM_EGRESS];
   logic [NUM_EGRESS-1:0] gnt_stored;
   logic [NUM_EGRESS-1:0] dut_gnt_valid;
+  logic [PORT_W-1:0] dut_gnt_src[NUM_EGRESS];
+  logic [NUM_EGRESS-1:0] dut_gnt_vc;
   logic [NUM_EGRESS-1:0] gnt_acc;
   logic [NUM_EGRESS-1:0] may_grant;
   logic [NUM_VC-1:0] acc_valid[NUM_EGRESS];
@@ -177,6 +180,8 @@ module tb;
     assign tas_gnt[egress].gnt_acc = gnt[egress].gnt_acc;
     assign tas_gnt[egress].may_grant = tput && gnt[egress].may_grant;
     assign dut_gnt_valid[egress] = gnt[egress].gnt_valid;
+    assign dut_gnt_src[egress] = gnt[egress].gnt_src;
+    assign dut_gnt_vc[egress] = gnt[egress].gnt_vc;
     assign gnt_acc[egress] = gnt[egress].gnt_acc;
     assign may_grant[egress] = gnt[egress].may_grant;
     assign acc_valid[egress] = acc[egress].acc_valid;
@@ -237,6 +242,7 @@ module tb;
       .clk            (clk),
       .rst_n          (rst_n),
       .src_rst_n      (src_rst_n),
+      .src_rst_next_n (src_rst_next_n),
       .beat_room      (beat_room),
       .tlp_room       (tlp_room),
       .cand           (cand),
@@ -408,6 +414,7 @@ module tb;
   int seen_contain[NUM_PORTS];
   longint hop_reports;
   int reset_left[NUM_EGRESS];
+  bit reset_next[NUM_EGRESS];  // the source goes into reset at the next edge
   bit generate_on;
   longint accepted;
   longint delivered;
@@ -739,6 +746,15 @@ module tb;
   int          rr_rounds;
   int          wait_trials;
 
+  // BOUNDED WAIT
+  // Cycle of the first grant of each egress that a stream declined since it last took one, or -1.
+  // An egress that has waited DUE_AGE cycles may be taken without timeliness.
+  localparam int DUE_AGE = 512;
+  longint      waiting_since[NUM_STREAMS][NUM_EGRESS];
+  longint      due_checks;  // accepts of an egress that waited DUE_AGE cycles or more
+  int          one_beat_trials;
+  int          bound_rounds;
+
   function automatic int stream_beats_left(int stream);
     int left;
     left = 0;
@@ -825,7 +841,7 @@ module tb;
     left       = stream_beats_left(stream);
     matched    = egress_beats_matched(egress);
     earlier    = stream_earlier(stream);
-    short_left = earlier == 1 && stream_idx[stream] > 0 && left <= STREAM_WAIT;
+    short_left = earlier == 1 && (stream_idx[stream] > 0 || tlps[stream_q[stream][0]].beats == 1) && left <= STREAM_WAIT;
     alone      = elig_seen[stream] == (NUM_EGRESS'(1) << egress);
     rule_checks++;
     if (earlier > 1) begin
@@ -833,13 +849,17 @@ module tb;
     end
     if (earlier == 1) begin
       ahead_checks++;
-      if (stream_idx[stream] == 0) begin
+      if (stream_idx[stream] == 0 && tlps[stream_q[stream][0]].beats != 1) begin
         fail($sformatf("stream %0d took egress %0d behind a TLP it has not started", stream, egress));
       end
       if (!tlps[stream_q[stream][0]].stored) begin
         fail($sformatf("stream %0d took egress %0d behind TLP %0d, which was not stored at its grant",
                        stream, egress, stream_q[stream][0]));
       end
+    end
+    if (waiting_since[stream][egress] >= 0 && cycle - waiting_since[stream][egress] >= DUE_AGE) begin
+      due_checks++;
+      return;
     end
     if (left > matched) begin
       free_checks++;
@@ -864,6 +884,32 @@ module tb;
       for (int vc = 0; vc < NUM_VC; vc++) begin
         if (acc_valid[ingress][vc] && !(vc == 1 && VC1_ANY_EGRESS)) begin
           check_accept(ingress * NUM_VC + vc, int'(acc_egress[ingress][vc]));
+        end
+      end
+    end
+  endtask
+
+  // Runs with the grants and accepts of the cycle, after they are checked
+  task automatic due_step();
+    for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+      if (dut_gnt_valid[egress]) begin
+        int stream;
+        stream = int'(dut_gnt_src[egress]) * NUM_VC + int'(dut_gnt_vc[egress]);
+        if (stream < NUM_STREAMS && waiting_since[stream][egress] < 0) begin
+          waiting_since[stream][egress] = cycle;
+        end
+      end
+    end
+    for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+        bit elig;
+        elig = 1'b0;
+        for (int cls = 0; cls < NUM_CLS; cls++) begin
+          elig |= cand_elig[stream/NUM_VC][egress][stream%NUM_VC][cls];
+        end
+        if (!src_rst_n[stream/NUM_VC] || !elig
+            || (acc_valid[stream/NUM_VC][stream%NUM_VC] && int'(acc_egress[stream/NUM_VC][stream%NUM_VC]) == egress)) begin
+          waiting_since[stream][egress] = -1;
         end
       end
     end
@@ -1061,6 +1107,136 @@ module tb;
     end
   endtask
 
+  // Three egresses grant one-beat TLPs of one stream in every cycle, with an eight-beat TLP among
+  // them. The stream must take one TLP a cycle and offer its beats with no gap.
+  localparam int ONE_BEAT_STREAM = 1;
+  localparam int ONE_BEAT_TLPS = 12;
+
+  task automatic one_beat_case();
+    int unsigned ids[3][$];
+    int          total_beats;
+    int          step;
+    int          first_take;
+    int          last_take;
+    int          takes;
+    int          saved_valid;
+    int          saved_ready;
+    saved_valid    = valid_permille;
+    saved_ready    = ready_permille;
+    valid_permille = 1000;
+    ready_permille = 1000;
+    wait_idle();
+    total_beats = 0;
+    for (int index = 0; index < ONE_BEAT_TLPS; index++) begin
+      int unsigned id;
+      id = directed_tlp(ONE_BEAT_STREAM, index % 3, index == ONE_BEAT_TLPS / 2 ? 8 * BEAT_DW : 4);
+      ids[index%3].push_back(id);
+      total_beats += tlps[id].beats;
+    end
+    step       = 0;
+    first_take = -1;
+    last_take  = -1;
+    takes      = 0;
+    while (takes < total_beats && step < 400) begin
+      for (int egress = 0; egress < 3; egress++) begin
+        while (ids[egress].size() != 0 && tlps[ids[egress][0]].accepted) begin
+          void'(ids[egress].pop_front());
+        end
+        directed_hold[egress] = 1'b0;
+        directed_gnt[egress]  = ids[egress].size() != 0 ? ids[egress][0] : 0;
+      end
+      @(posedge clk);
+      step++;
+      if (strm_valid[ONE_BEAT_STREAM] && strm_ready[ONE_BEAT_STREAM]) begin
+        if (first_take < 0) begin
+          first_take = step;
+        end
+        last_take = step;
+        takes++;
+      end
+    end
+    for (int egress = 0; egress < 3; egress++) begin
+      directed_gnt[egress] = 0;
+    end
+    valid_permille = saved_valid;
+    ready_permille = saved_ready;
+    one_beat_trials++;
+    if (takes != total_beats || last_take - first_take + 1 != total_beats) begin
+      fail($sformatf("stream %0d passed %0d of %0d beats in %0d cycles, want them back to back",
+                     ONE_BEAT_STREAM, takes, total_beats, last_take - first_take + 1));
+    end
+  endtask
+
+  // Egress 0's grants always meet egress 2's, and a lone grant of egress 1 in between moves the
+  // stream's round-robin pointer past egress 0, so round robin alone would let egress 0 lose at
+  // every turn. It must lose until it has waited DUE_AGE cycles and win at its first grant after.
+  localparam int BOUND_STREAM = NUM_VC + 1;
+
+  task automatic bound_case();
+    int unsigned lost_id;
+    longint      first_decline;
+    bit          won;
+    lost_id       = 0;
+    first_decline = -1;
+    won           = 1'b0;
+    for (int round = 0; round < 100 && !won; round++) begin
+      int unsigned lone_id;
+      int unsigned rival_id;
+      int          waited;
+      longint      met;
+      wait_idle();
+      lone_id = directed_tlp(BOUND_STREAM, 1, 2 * BEAT_DW);
+      directed_hold[1] = 1'b1;
+      directed_gnt[1] = lone_id;
+      waited = 0;
+      while (!tlps[lone_id].accepted && waited < 200) begin
+        @(posedge clk);
+        waited++;
+      end
+      directed_gnt[1]  = 0;
+      directed_hold[1] = 1'b0;
+      wait_idle();
+      if (lost_id == 0) begin
+        lost_id = directed_tlp(BOUND_STREAM, 0, 2 * BEAT_DW);
+      end
+      rival_id         = directed_tlp(BOUND_STREAM, 2, 2 * BEAT_DW);
+      directed_hold[0] = 1'b0;
+      directed_hold[2] = 1'b0;
+      directed_given   = '0;
+      directed_gnt[0]  = lost_id;
+      directed_gnt[2]  = rival_id;
+      met              = cycle;
+      repeat (4) @(posedge clk);
+      directed_gnt[0] = 0;
+      directed_gnt[2] = 0;
+      bound_rounds++;
+      if (first_decline < 0) begin
+        first_decline = met;
+      end
+      if (!tlps[lone_id].accepted || directed_given[0] != 1'b1 || directed_given[2] != 1'b1) begin
+        fail($sformatf("bound round %0d: the grants did not come as planned", round));
+      end
+      if (tlps[lost_id].accepted == tlps[rival_id].accepted) begin
+        fail($sformatf("bound round %0d: stream %0d took %0d of the two grants", round, BOUND_STREAM,
+                       int'(tlps[lost_id].accepted) + int'(tlps[rival_id].accepted)));
+      end
+      won = tlps[lost_id].accepted;
+      if (won && met - first_decline < DUE_AGE - 2) begin
+        fail($sformatf("egress 0 won after %0d cycles of waiting, before its age was due", met - first_decline));
+      end
+      if (!won && met - first_decline > DUE_AGE + 2) begin
+        fail($sformatf("egress 0 lost again after %0d cycles of waiting", met - first_decline));
+      end
+      if (!tlps[rival_id].accepted) begin
+        voq[BOUND_STREAM][2][int'(CLS_P)].delete();
+      end
+    end
+    if (!won) begin
+      fail("egress 0 never won");
+      voq[BOUND_STREAM][0][int'(CLS_P)].delete();
+    end
+  endtask
+
   // The directed cases start from a reset, so the round-robin pointer is known
   task automatic directed_cases();
     rst_n <= 1'b0;
@@ -1069,6 +1245,8 @@ module tb;
     directed = 1'b1;
     round_robin_case();
     accept_wait_case();
+    one_beat_case();
+    bound_case();
     wait_idle();
     directed = 1'b0;
     if (rule_checks == 0 || ahead_checks == 0) begin
@@ -1093,6 +1271,12 @@ module tb;
       hop_fault  <= '0;
       ur_ready   <= '0;
       src_rst_n  <= '1;
+      src_rst_next_n <= '1;
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+          waiting_since[stream][egress] = -1;
+        end
+      end
       for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
         for (int egress = 0; egress < NUM_EGRESS; egress++) begin
           for (int vc = 0; vc < NUM_VC; vc++) begin
@@ -1489,6 +1673,7 @@ module tb;
       if (!tput) begin
         check_accepts();
       end
+      due_step();
 
       // Source resets
       for (int source = 0; source < NUM_EGRESS; source++) begin
@@ -1504,7 +1689,8 @@ module tb;
               end
             end
           end
-        end else if (generate_on && chance(reset_permille)) begin
+        end else if (reset_next[source]) begin
+          reset_next[source] = 1'b0;
           reset_left[source] = pick(1, 8);
           src_rst_n[source] <= 1'b0;
           for (int egress = 0; egress < NUM_EGRESS; egress++) begin
@@ -1522,7 +1708,11 @@ module tb;
             stream_idx[source*NUM_VC+vc] = 0;
             strm_valid[source*NUM_VC+vc] <= 1'b0;
           end
+        end else if (generate_on && chance(reset_permille)) begin
+          reset_next[source] = 1'b1;
         end
+        // The crossbar decides its accepts a cycle ahead, so it is told of the next edge's reset
+        src_rst_next_n[source] <= (reset_left[source] == 0 && !reset_next[source]) || reset_left[source] == 1;
       end
 
       // New TLPs
@@ -1922,6 +2112,9 @@ module tb;
     errors        = 0;
     directed      = 1'b0;
     rule_checks   = 0;
+    due_checks    = 0;
+    one_beat_trials = 0;
+    bound_rounds  = 0;
     ahead_checks  = 0;
     free_checks   = 0;
     alone_checks  = 0;
@@ -1952,6 +2145,10 @@ module tb;
       egress_busy[egress] = 1'b0;
       egress_cur[egress]  = 0;
       reset_left[egress]  = 0;
+      reset_next[egress]  = 1'b0;
+      for (int stream = 0; stream < NUM_STREAMS; stream++) begin
+        waiting_since[stream][egress] = -1;
+      end
       gnt_id[egress]      = 0;
       directed_gnt[egress] = 0;
       directed_hold[egress] = 1'b0;
@@ -1979,6 +2176,7 @@ module tb;
       tx_idx[port]       = 0;
     end
     src_rst_n = '1;
+    src_rst_next_n = '1;
     rst_n = 1'b0;
     repeat (4) @(posedge clk);
     rst_n <= 1'b1;
@@ -2025,8 +2223,9 @@ module tb;
         "xbar: seed %0d, %0d cycles: %0d accepted, %0d delivered (%0d poisoned), %0d aborted (%0d by source reset), %0d declined, %0d reports, %0d sent on TX (%0d on VC1)",
         seed, cycle, accepted, delivered, poisoned, aborted, reset_ends, declined, reports, tx_tlps, vc1_tlps);
     if (!tput) begin
-      $display("xbar: %0d accepts checked against the accept rule (%0d behind a TLP, %0d into a free egress, %0d far from free with no other candidate), %0d round-robin rounds, %0d accept-wait trials",
-               rule_checks, ahead_checks, free_checks, alone_checks, rr_rounds, wait_trials);
+      $display("xbar: %0d accepts checked against the accept rule (%0d behind a TLP, %0d into a free egress, %0d far from free with no other candidate, %0d of a due egress), %0d round-robin rounds, %0d accept-wait trials, %0d one-beat trials, %0d bound rounds",
+               rule_checks, ahead_checks, free_checks, alone_checks, due_checks, rr_rounds, wait_trials, one_beat_trials,
+               bound_rounds);
     end
     if (errors != 0) begin
       $fatal(1, "xbar: FAILED with %0d errors", errors);
