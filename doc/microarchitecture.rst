@@ -304,11 +304,25 @@ cycle into the egress buffer of ``cps_tx``, so a connection holds its stream
 and its egress only for the TLP's beats at fabric rate.
 
 - Each stream has a queue of at most two accepted TLPs. It may accept when
-  its queue is empty, or when it holds one TLP that has started, has at most
-  ``ACC_TAIL`` beats left to send and was whole in the ingress buffer when
-  its grant was decided (``gnt_stored``). A TLP cut through at its grant
-  moves at the pace of its ingress link, and a TLP accepted behind it would
-  leave its own egress idle while it waits.
+  its queue is empty, or when it holds one TLP that was whole in the ingress
+  buffer when its grant was decided (``gnt_stored``) and either has one beat
+  or has started with at most ``ACC_TAIL`` beats left to send. A TLP cut
+  through at its grant moves at the pace of its ingress link, and a TLP
+  accepted behind it would leave its own egress idle while it waits. A
+  one-beat TLP leaves the ingress buffer in the cycle after its accept, so
+  the stream takes one-beat TLPs at one a cycle, back to back with longer
+  ones.
+- The accept rules are registered. Each stream works out, a cycle ahead,
+  whether its queue can take a TLP (``open``) and which egresses are timely,
+  from its own queue state of the next cycle, the next value of its source's
+  reset (``src_rst_next_n`` from ``cps_rst``) and the egresses' state of the
+  next cycle. Only the grant registers, these registers and the round-robin
+  pointers reach the ingress buffer's fetch through the accept. The egress
+  state of the next cycle is bounded where it is not known: the backlog
+  counts the grant accepted now and keeps the beat that may move now where
+  it bounds the stream from above and takes it off where it bounds from
+  below, and the buffer room, a cycle old, loses a beat. The preference for
+  hungry egresses uses a registered copy.
 - Each egress has a queue of at most ``EGQ_DEPTH`` accepted TLPs and says
   ``may_grant`` while that queue has room, the beats still to pass its mux
   are at most ``GNT_TAIL``, and the egress buffer has room for one more TLP.
@@ -337,6 +351,22 @@ and its egress only for the TLP's beats at fabric rate.
 - Among the grants it may take, a stream prefers egresses whose buffer room
   is at least ``HUNGRY_ROOM`` (less than two largest TLPs reserved), then
   goes round robin.
+- Bounded wait. An egress whose grant the stream has declined is waiting
+  until the stream takes one of its grants or has no eligible head for it.
+  The stream counts the age of one waiting egress at a time, picked in
+  round-robin order. From ``DUE_AGE`` (512) cycles on that egress is due:
+  its grant comes before every other and needs no timeliness, and a grant of
+  it that finds the queue closed makes the stream hold, taking no other
+  egress until the due one is taken. The turn of the egress ends when it is
+  taken, when it has no eligible head left, or ``HOLD_CYCLES`` (512) cycles
+  after it fell due, so an egress that has lost its credits holds up the
+  stream's other traffic for a bounded time only. Every waiting egress gets
+  its turn within ``NUM_EGRESS - 1`` turns of others, which gives the bound
+  of the interface specification (``NUM_EGRESS * (DUE_AGE + HOLD_CYCLES)``).
+  Counting declines instead of cycles made some egress due at nearly every
+  turn under full load and cost the small build six to nine points of
+  ``throughput`` at seeds 1 and 2, because a due egress is taken however far
+  it is from free.
 - A TLP moves when it is at the front of both its stream's and its egress's
   queue. The egress mux is set from the egress queue front; beats go through
   an input register (parity check), the mux and an output register (parity
@@ -382,7 +412,8 @@ in accept order, and an egress grants only with buffer room reserved for the
 TLP, so the egress interface never holds back a TLP that enters the buffer.
 The oldest accepted TLP is therefore at the front of both its queues and
 moves one beat a cycle once its data is in the ingress buffer. A stream has
-at most one TLP that has not started, behind one that is already moving.
+at most one TLP that has not started behind its front, and only a one-beat
+front may be unstarted itself.
 
 Egress: cps_tx
 --------------
