@@ -1179,7 +1179,8 @@ module tb;
     lost_id       = 0;
     first_decline = -1;
     won           = 1'b0;
-    for (int round = 0; round < 100 && !won; round++) begin
+    // A lost case runs on past the checker's bound of the wait, so the checker finds it too
+    for (int round = 0; round < 2000 && !won && (first_decline < 0 || cycle - first_decline < 12000); round++) begin
       int unsigned lone_id;
       int unsigned rival_id;
       int          waited;
