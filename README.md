@@ -89,7 +89,7 @@ from `make test BUILD=small` (seed 1).
 | figure | target | large | small | measured by |
 | --- | --- | --- | --- | --- |
 | latency, first header beat in to first beat out | at most 14 cycles | 12 cycles | 12 cycles | `make test` (test `latency`) |
-| throughput, lowest egress, destinations drawn per TLP | at least 90 % | 89.4 % (missed) | 84.5 % (missed) | `make test` (test `throughput`) |
+| throughput, lowest egress, destinations drawn per TLP | at least 90 % | 90.0 % | 87.7 % (missed) | `make test` (test `throughput`) |
 | throughput, lowest egress, destinations in a permutation | for information | 98.9 % | 99.2 % | `make test` (test `throughput`) |
 | header-only TLPs of one class taken by one egress | one a cycle | 1.000 a cycle | 1.000 a cycle | `make test` (test `header_flood`) |
 | VC1 jitter in protected slots while VC0 saturates every port | at most 8 cycles over 20,000 TLPs | 1 cycle over 20,008 TLPs | 1 cycle over 10,004 TLPs | `make test` (test `schedule`) |
@@ -116,12 +116,12 @@ the three setup figures were -2166 ps, -1718 ps and -1408 ps (large) and
 
 | figure | make target | large | small |
 | --- | --- | --- | --- |
-| worst setup slack, synthesis report | `make synth` | -1625 ps | -970 ps |
-| worst setup slack, synthesis layout estimate | `make synth` | -1182 ps | -749 ps |
-| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -976 ps | -470 ps |
-| cells | `make synth` | 1,446,209 | 659,961 |
-| registers | `make synth` | 281,129 | 141,506 |
-| area | `make synth` | 303,272 um² | 121,121 um² |
+| worst setup slack, synthesis report | `make synth` | -1625 ps | -1002 ps |
+| worst setup slack, synthesis layout estimate | `make synth` | -1182 ps | -665 ps |
+| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -976 ps | -512 ps |
+| cells | `make synth` | 1,446,209 | 662,978 |
+| registers | `make synth` | 281,129 | 141,834 |
+| area | `make synth` | 303,272 um² | 121,455 um² |
 | macros | `make synth` | 16 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 80 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
 
 `make pnr BUILD=small` was last run on an older netlist, from before the
@@ -136,36 +136,42 @@ not been run.
 Failing tests are listed in `dv/tests/cases/known_issues.list` and do not
 fail `make test`. The list below also holds what is not built or not run.
 
-- Throughput (test `throughput`): the lowest egress reaches 89.4 % in the
-  large build at seed 11 and 84.5 % in the small build at seed 1 with
-  destinations drawn per TLP, against 90 %. The large build passed this
-  test at 90.1 % before today's merges, and neither the registered cell
-  free push nor the matching's `alone` rule alone explains the drop (89.4 %
-  and 88.9 % with each taken out). The figures move by a few points with
-  the seed and with changes of the tree that shift the test's random draws.
-  The link partners wait for ingress data credits, mostly VC0 completion
-  data, about a tenth of the time. Tuning of the matching over two attempts
-  did not reach the target.
+- Throughput (test `throughput`): with destinations drawn per TLP the
+  lowest egress reaches 90.0 % in the large build at seed 11 and 87.7 % in
+  the small build at seed 1 (87.9 % at seed 2), against 90 %, over the
+  test's window of 20,000 cycles. Over 100,000 cycles, the window that the
+  target is defined on, the small build reaches 91.5 % at seed 1. The
+  figures move by a few points with the seed and with changes of the tree
+  that shift the test's random draws. The link partners wait for ingress
+  data credits, mostly VC0 completion data, about a tenth of the time. In
+  the small build egress 0 is the lowest at seeds 1 and 2 over 20,000
+  cycles but not over 100,000 cycles (91.7 % against 91.5 % at egress 1),
+  and its partner offers the least load (89.0 % over 20,000 cycles), so
+  the upstream port sees fewer completions. No cause in the switch was
+  found.
 - Timing: neither build meets 533 MHz at the slow corner (figures above)
   after two attempts. The worst paths run from the grant register through
   the end bound of the grant in flight, the guard's gate and the pick back
-  into the grant register, and from the crossbar stream's queue count and
-  front into the ingress buffer's fetch. Taking the grant in flight out of
-  the gate, registering the crossbar stream's accept rules and registering
-  the egress credit charge are not built; review findings R-T1, R-T2, R-T5
-  and R-T6 of the design review say what each needs. Hold at the fast
+  into the grant register. The crossbar stream's accept rules are now
+  registered, so its queue count and front, the egress buffer room and the
+  slice reset no longer reach the ingress buffer's fetch in one cycle. The
+  fetch is still reached from the grant register through the accept and
+  the queue pop, at -839 ps in the small build (-1044 ps from the stream's
+  queue count before). Taking the grant in flight out of the gate and
+  registering the egress credit charge are not built; review findings
+  R-T1, R-T2, R-T5 and R-T6 of the design review say what each needs. Hold at the fast
   corner was missed at the ports in the last small layout, where the
   minimum input delay is small against the clock tree's insertion delay.
   The large build has not been laid out, equivalence of a routed netlist
   has not been checked, and the netlist has not run a top-level test.
-- Review finding M7 is fixed for a stream with one destination only. A
-  stream that is idle at each turn of an egress while it also has heads for
-  other egresses can still lose that egress to others, because the bit that
-  would bound this lowered throughput (review R-M7-1).
-- A stream takes at most one one-beat TLP (a read) every two cycles, so one
-  ingress spreading reads over idle egresses reaches about 29 % of its
-  link's TLP rate in the large build and 58 % in the small one (test
-  `m8_spread`).
+- One ingress spreading reads over three idle egresses (test `m8_spread`)
+  reaches 99.9 % of its link's TLP rate in the small build but 67.7 % in
+  the large one at seed 11, where the partner offers no more. A crossbar
+  stream takes one-beat TLPs at one a cycle, but a Gen4 x8 link carries
+  about 1.2 reads a cycle, so the large build cannot reach 90 % while the
+  receive stream takes one TLP a beat. The rate stays at 67.7 % with the
+  reads spread over all seven egresses, so no single queue or egress holds
+  it at 0.83 reads a cycle, and what does has not been found.
 - The flush of every port waits while a link partner that UR completions
   go to holds `tx_ready` low, because the UR records leave in order.
 - VC1 queues are shared by every TC mapped to VC1, so a TLP of one TC can
