@@ -317,11 +317,10 @@ and its egress only for the TLP's beats at fabric rate.
   from its own queue state of the next cycle, the next value of its source's
   reset (``src_rst_next_n`` from ``cps_rst``) and the egresses' state of the
   next cycle. Only the grant registers, these registers and the round-robin
-  pointers reach the ingress buffer's fetch through the accept. The egress
-  state of the next cycle is bounded where it is not known: the backlog
-  counts the grant accepted now and keeps the beat that may move now where
-  it bounds the stream from above and takes it off where it bounds from
-  below, and the buffer room, a cycle old, loses a beat. The preference for
+  pointers reach the ingress buffer's fetch through the accept. Each egress
+  gives the next value of its backlog, with the grant accepted and the beat
+  moved in this cycle. The buffer room from ``cps_tx`` is a cycle old, so
+  the rules take a beat off the buffered count, and the preference for
   hungry egresses uses a registered copy.
 - Each egress has a queue of at most ``EGQ_DEPTH`` accepted TLPs and says
   ``may_grant`` while that queue has room, the beats still to pass its mux
