@@ -22,10 +22,10 @@ module cps_xbar_stream
     input  logic [NUM_EGRESS-1:0]              head_elig,   // egresses with an eligible head here
     output logic [NUM_EGRESS-1:0]              acc_win,
 
-    // EGRESS STATE AS IT WILL BE IN THE NEXT CYCLE, bounded where not known
-    input logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] egr_backlog,   // beats matched and not yet taken, at most
+    // EGRESS STATE OF THE NEXT CYCLE
+    input logic [NUM_EGRESS-1:0][BACKLOG_W-1:0] egr_backlog,   // beats matched and not yet taken
     input logic [NUM_EGRESS-1:0]                egr_hungry,    // its buffer is low, a cycle old
-    input logic [NUM_EGRESS-1:0][RESERVE_W-1:0] egr_reserved,  // beats matched or in its buffer
+    input logic [NUM_EGRESS-1:0][RESERVE_W-1:0] egr_reserved,  // beats matched or in its buffer, at least
     input logic [NUM_EGRESS-1:0]                egr_empty,     // nothing matched and its buffer free
 
     // BOUNDED WAIT
