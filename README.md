@@ -166,12 +166,11 @@ fail `make test`. The list below also holds what is not built or not run.
   has not been checked, and the netlist has not run a top-level test.
 - One ingress spreading reads over three idle egresses (test `m8_spread`)
   reaches 99.9 % of its link's TLP rate in the small build but 67.7 % in
-  the large one at seed 11, where the partner offers no more. A crossbar
-  stream takes one-beat TLPs at one a cycle, but a Gen4 x8 link carries
-  about 1.2 reads a cycle, so the large build cannot reach 90 % while the
-  receive stream takes one TLP a beat. The rate stays at 67.7 % with the
-  reads spread over all seven egresses, so no single queue or egress holds
-  it at 0.83 reads a cycle, and what does has not been found.
+  the large one. The large build takes the reads at one a cycle, back to
+  back, which is all that a TLP stream with one start a beat can carry. A
+  read with a three-dword header takes 20 bytes of link time, and a Gen4 x8
+  link carries 29.5 bytes a cycle, so 90 % of the large build's link would
+  need about 1.3 reads a cycle.
 - The flush of every port waits while a link partner that UR completions
   go to holds `tx_ready` low, because the UR records leave in order.
 - VC1 queues are shared by every TC mapped to VC1, so a TLP of one TC can
