@@ -329,17 +329,17 @@ A TLP that may leave, being at the head of its queue with the ordering rules,
 the schedule and the link partner's credits all allowing it, is never passed
 over for good. Once the crossbar's read stream of its ingress port and VC has
 declined it, the stream accepts it within the bound below. The bound assumes
-that the egress offers the TLP again at least every few cycles, which its
-round robin over ingress ports and queues does while the TLP keeps its
-credits and the egress buffer has room, and that the stream's own accepted
-TLPs (two at most) leave in the time given.
+that the egress offers the TLP at least as often as the table gives, which
+its round robin over ingress ports and queues does while the TLP keeps its
+credits and the egress buffer has room. It also assumes that the TLPs the
+stream has already accepted (two at most) leave within the time given.
 
 =============================================== ========= =========
-bound                                           large     small
+figure                                          large     small
 =============================================== ========= =========
 wait from the first decline to the accept       9,216     5,120
-offers of the egress at least once every        108       60
-accepted TLPs of the stream gone within         296       392
+the egress offers the TLP at least once every   108       60
+the stream's accepted TLPs leave within         296       392
 =============================================== ========= =========
 
 All figures are in core clock cycles.
