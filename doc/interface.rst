@@ -330,9 +330,9 @@ the schedule and the link partner's credits all allowing it, is never passed
 over for good. Once the crossbar's read stream of its ingress port and VC has
 declined it, the stream accepts it within the bound below. The bound assumes
 that the egress offers the TLP at least as often as the table gives, which
-its round robin over ingress ports and queues does while the TLP keeps its
-credits and the egress buffer has room. It also assumes that the TLPs the
-stream has already accepted (two at most) leave within the time given.
+rests on the egress's own arbitration, the TLP's credits and the room in the
+egress buffer. It also assumes that the TLPs the stream has already accepted
+(two at most) leave within the time given.
 
 =============================================== ========= =========
 figure                                          large     small
