@@ -329,6 +329,25 @@ the posted TLPs to each downstream port, on VC1 with those of every TC. Two ingr
 credit of an egress are served in either order, and the loser waits for the
 next credit.
 
+A TLP that may leave, being at the head of its queue with the ordering rules,
+the schedule and the link partner's credits all allowing it, is never passed
+over for good. Once the crossbar's read stream of its ingress port and VC has
+declined it, the stream accepts it within the bound below. The bound assumes
+that the egress offers the TLP at least as often as the table gives, which
+rests on the egress's own arbitration, the TLP's credits and the room in the
+egress buffer. It also assumes that the TLPs the stream has already accepted
+(two at most) leave within the time given.
+
+=============================================== ========= =========
+figure                                          large     small
+=============================================== ========= =========
+wait from the first decline to the accept       9,216     5,120
+the egress offers the TLP at least once every   108       60
+the stream's accepted TLPs leave within         296       392
+=============================================== ========= =========
+
+All figures are in core clock cycles.
+
 Resets
 ------
 
