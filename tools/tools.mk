@@ -26,7 +26,27 @@ elab_lint = gatesyn lint --top $(1) --rules chip --no-latches --blackbox cps_clo
   if grep -q -E '\[($(ELAB_FATAL))\]' $(5); then \
     echo "elab: $$(grep -c -E '\[($(ELAB_FATAL))\]' $(5)) warnings of $(ELAB_FATAL), see $(5)"; exit 1; \
   fi; \
+  if grep -q '\[SV-258\]' $(5); then \
+    $(call gate_tied_lint,$(1),$(2),$(3),$(4),$(5)) || exit 1; \
+  fi; \
   exit $$status
+
+# SV-258 (a register clocks a block) is waived for the registers that reach the
+# enable of a receive clock gate. The black box hides the gate's latch, which
+# holds the enable while the clock is high, so the lint takes every register in
+# the enable's cone for a clock source. The waiver holds only while the same
+# lint with every gate enable tied high reports no SV-258.
+gate_tied_lint = dir=$(dir $(5))gate_tied; mkdir -p $$dir; \
+  sed -e 's/\.enable *(rx_clock_en\[port\])/.enable(1'"'"'b1)/' rtl/top/cps_top.sv > $$dir/cps_top.sv; \
+  grep -q "enable(1'b1)" $$dir/cps_top.sv || { echo "elab: no receive clock gate found to tie for the SV-258 waiver"; exit 1; }; \
+  sed -e "s\#^rtl/top/cps_top.sv\#$$dir/cps_top.sv\#" $(2) > $$dir/files.f; \
+  gatesyn lint --top $(1) --rules chip --no-latches --blackbox cps_clock_gate $(addprefix --ours ,$(3)) $(4) -f $$dir/files.f \
+    > $$dir/log 2>&1 || { echo "elab: the lint with the clock gate enables tied high failed, see $$dir/log"; exit 1; }; \
+  if grep -q '\[SV-258\]' $$dir/log; then \
+    echo "elab: SV-258 remains with the clock gate enables tied high, see $$dir/log"; false; \
+  else \
+    echo "elab: $$(grep -c 'Warning: \[SV-258\]' $(5)) SV-258 warnings shown, all in the enable cone of the receive clock gates (waived)"; \
+  fi
 
 # SYNTHESIS
 # $(call synth_run,TOP,FILELIST,DEFINES,SDC,LIBERTY FILES,DONT USE,OUT,UNIT INSTANCES)
