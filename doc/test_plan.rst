@@ -396,7 +396,18 @@ A hot reset keeps the model's open changes of the sticky and safety
 registers. An injected TLP that a hot reset meets may have been found or
 not, so the model leaves the hop's counters open until an APB write clears
 them, and ``par_hot_reset`` checks that the injection register, the counter,
-CONTAIN and FAULT agree.
+CONTAIN and FAULT show one of the three outcomes that the specification
+allows:
+
+- The error was found. The counter went up by one, CONTAIN holds the ingress
+  port, FAULT is set and INJECT_ARM is clear.
+- The TLP never reached the hop. Nothing is counted or contained, FAULT is
+  clear and INJECT_ARM is still set.
+- The injection was made and the reset discarded the TLP before the check.
+  INJECT_ARM is clear and nothing is counted, contained or faulted.
+
+Any other mix fails, as does a ``fault`` pin that disagrees with FAULT or a
+count at another hop.
 
 While a port is contained the model expects none of its TLPs to leave and no
 completion for them. The TLPs it sent before the containment, and those that
@@ -523,8 +534,9 @@ par_hot_reset    a header error contains port 1, then a hot reset, after
                  1's TLPs are discarded until the release; then a one-beat
                  TLP with an injected header error and a hot reset 0 to 15
                  cycles after its first beat, where INJECT_ARM, the
-                 counter, the CONTAIN bit and FAULT must all show the error
-                 found or all show it not made
+                 counter, the CONTAIN bit and FAULT must show the error
+                 found, the injection still armed or the injection spent
+                 with nothing found; at least one error must be found
 par_count        256 first-beat payload injections at egress 1 in a row,
                  the counter checked every 64; ``+PAR_COUNT=65540`` runs
                  to the 0xFFFF saturation, about 1.6 million cycles, which

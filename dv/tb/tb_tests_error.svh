@@ -747,6 +747,7 @@
     int value;
     int count;
     int found;
+    int spent;
     longint taken;
     string what;
     tx_log_enable = 1'b1;
@@ -780,15 +781,18 @@
     check_arrivals(what);
     clear_internal_error(what);
 
-    // The error is found, counted, contains port 2 and sets FAULT, or the reset took
-    // the TLP first and the injection is still armed. Both show the same way in every
-    // register, because the injection and its check are made at one hop.
+    // Three outcomes are allowed. The error is found, counted, contains port 2 and sets
+    // FAULT. The TLP never reached the hop, so the injection is still armed. The
+    // injection was made and the reset took the TLP before the check, so the injection
+    // is spent and nothing else shows.
     count = parity_count[HOP_XBAR_IN][0];
     found = 0;
+    spent = 0;
     for (int offset = 0; offset < 16; offset++) begin
       int arm;
       int contained;
       int counted;
+      int faulted;
       what = $sformatf("hot reset %0d cycles after the first beat of an injected TLP", offset);
       note_phase(what);
       // One beat, so the TLP is received whole before any reset can meet it
@@ -805,13 +809,19 @@
       contained = value[2];
       apb_get(reg_address(0, REG_PARITY_COUNT + 4 * HOP_XBAR_IN), value);
       counted = int'(value[15:0]) - count;
-      $display("[%0d] %s: INJECT_ARM %0d, CONTAIN bit %0d, counted %0d, fault %b", cycle, what, arm, contained,
-               counted, fault);
-      if (counted == 1 && !arm && contained && fault === 1'b1) found++;
-      else if (!(counted == 0 && arm && !contained && fault === 1'b0)) begin
-        tb_error($sformatf("%s: INJECT_ARM %0d, CONTAIN bit %0d, %0d errors counted and fault %b do not agree", what,
-                           arm, contained, counted, fault));
+      apb_get(reg_address(0, REG_SAFETY), value);
+      faulted = value[0];
+      $display("[%0d] %s: INJECT_ARM %0d, CONTAIN bit %0d, counted %0d, FAULT %0d, fault %b", cycle, what, arm,
+               contained, counted, faulted, fault);
+      if ((fault === 1'b1) != (faulted != 0)) tb_error($sformatf("%s: fault is %b with FAULT %0d", what, fault, faulted));
+      if (counted == 1 && !arm && contained && faulted) found++;
+      else if (counted == 0 && !arm && !contained && !faulted) spent++;
+      else if (!(counted == 0 && arm && !contained && !faulted)) begin
+        tb_error($sformatf("%s: INJECT_ARM %0d, CONTAIN bit %0d, %0d errors counted and FAULT %0d do not agree", what,
+                           arm, contained, counted, faulted));
       end
+      check_counters(HOP_XBAR_OUT, what);
+      check_counters(HOP_EGRESS, what);
       apb_write(reg_address(0, REG_PARITY_COUNT + 4 * HOP_XBAR_IN), 0);
       count = 0;
       apb_write(reg_address(0, REG_INJECT), 0);
@@ -820,7 +830,7 @@
       apb_write(reg_address(0, REG_UE_STATUS), 1 << UE_INTERNAL);
       repeat (20) @(negedge clk);
     end
-    $display("RESULT par_hot_reset_found=%0d of 16 injections met by a hot reset", found);
+    $display("RESULT par_hot_reset_found=%0d spent=%0d of 16 injections met by a hot reset", found, spent);
     if (found == 0) tb_error("par_hot_reset: no injection was found before its hot reset, so no report met one");
     parity_count[HOP_XBAR_IN][0] = count;
   endtask
