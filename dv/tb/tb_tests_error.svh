@@ -789,10 +789,10 @@
     found = 0;
     spent = 0;
     for (int offset = 0; offset < 16; offset++) begin
-      int arm;
-      int contained;
+      bit arm;
+      bit contained;
+      bit faulted;
       int counted;
-      int faulted;
       what = $sformatf("hot reset %0d cycles after the first beat of an injected TLP", offset);
       note_phase(what);
       // One beat, so the TLP is received whole before any reset can meet it
@@ -813,7 +813,7 @@
       faulted = value[0];
       $display("[%0d] %s: INJECT_ARM %0d, CONTAIN bit %0d, counted %0d, FAULT %0d, fault %b", cycle, what, arm,
                contained, counted, faulted, fault);
-      if ((fault === 1'b1) != (faulted != 0)) tb_error($sformatf("%s: fault is %b with FAULT %0d", what, fault, faulted));
+      if ((fault === 1'b1) != faulted) tb_error($sformatf("%s: fault is %b with FAULT %0d", what, fault, faulted));
       if (counted == 1 && !arm && contained && faulted) found++;
       else if (counted == 0 && !arm && !contained && !faulted) spent++;
       else if (!(counted == 0 && arm && !contained && !faulted)) begin
