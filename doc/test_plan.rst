@@ -440,8 +440,8 @@ A message that leaves at port 0 is then checked as follows.
   Assert_INTx. Each needs the collapsed wire to have held its new state since
   the cause of the previous one, and the last one sent must match the wire at
   the end of the test.
-- A PME_TO_Ack needs a wait that ended before its first beat, and each ended
-  wait needs exactly one.
+- A PME_TO_Ack needs a wait that ended before its first beat and owed an
+  answer, and each such wait needs exactly one.
 
 An error recorded while a write of an enable, mask or severity bit that
 decides its message may have been served, from the eop of its cause to the
@@ -450,11 +450,30 @@ An Assert_INTx received by a port that may not yet be reported up may be
 dropped. The ports a PME_Turn_Off waits for are taken in the cycle of its
 last beat: a port whose link returned less than 10 cycles before is not
 waited for, and one that returned earlier but has sent no TLP since may be.
-An answer is owed until its PME_TO_Ack starts at port 0's pins, and a wait
-that ends while N - 1 are owed gets none. The tests keep register
-writes away from errors, and send to each downstream port first so that the
-model sees it reported up. A message still owed counts as a TLP outstanding
-at port 0, so the drain waits for it.
+The tests keep register writes away from errors, and send to each
+downstream port first so that the model sees it reported up. A message still
+owed counts as a TLP outstanding at port 0, so the drain waits for it.
+
+An answer is owed until port 0's posted header credit for it is consumed,
+and a wait that ends while N - 1 are owed gets none. The testbench cannot see
+the consumption, so the model bounds it from what it can see:
+
+- It is no earlier than the end of the wait and no later than the first
+  cycle in which the answer is offered on ``tx_*``, since an offered answer
+  waits only for ``tx_ready``. Port 0's link partner tells the model of every
+  TLP offered for the first time.
+- No more answers can hold consumed credit than the room that the partner
+  leaves at the pins, which is its VC0 posted header CREDIT_LIMIT less the
+  headers begun there and not nullified. The partner tells the model of every
+  change of that room.
+- The switch may end a wait up to 256 cycles after the cycle the model
+  gives it, the latency bound of the local sink.
+
+The model walks the waits in order and keeps every count of answers given and
+owed that these bounds allow. A PME_TO_Ack fails when no such path has an
+answer for it, and the test fails at the end when every path owes more
+answers than were sent. When the bounds pin the consumption the count is
+exact.
 
 The model cannot see when the switch frees a received TLP's space, so it
 cannot tell on its own which TLP overflowed the credits. The link partner
@@ -558,7 +577,12 @@ pme_sample       port 3's link returns and a PME_Turn_Off's last beat is
                  after the last beat
 pme_owed         every downstream link down and no posted credit from port
                  0's partner; N PME_Turn_Off each end their wait at once,
-                 and once the credit returns exactly N - 1 PME_TO_Ack leave
+                 and once 2N credits arrive exactly N - 1 PME_TO_Ack leave;
+                 N more PME_Turn_Off, each answered before the next, leave
+                 room for one answer; then with ``tx_ready`` of port 0 low one
+                 PME_Turn_Off whose answer is offered on ``tx_*``, and N
+                 more behind it, so that once ``tx_ready`` returns and 2N
+                 credits arrive exactly N PME_TO_Ack leave
 ================ ==========================================================
 
 Unit tests

@@ -35,6 +35,13 @@ int cm_tx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, long
  * which only the pins show. */
 void cm_rx_overrun(int port);
 
+/* Port 0's partner at the pins, for the PME_TO_Ack answers owed: room is its VC0
+ * posted header CREDIT_LIMIT less the headers begun and not nullified on tx_*
+ * (1 << 30 when infinite), and an offer gives dwords 0 and 1 of a TLP whose first
+ * beat is offered on tx_* for the first time in cycle. Other ports are ignored. */
+void cm_tx_room(int port, int room, long long cycle);
+void cm_tx_offer(int port, int dw0, int dw1, long long cycle);
+
 /* A TLP expected at port that the testbench corrupted inside the switch; 0 when found */
 int cm_tlp_damaged(int port, const svOpenArrayHandle dw, const svOpenArrayHandle damaged, int ndw);
 /* PARITY ERRORS

@@ -84,6 +84,14 @@ int cm_tx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, long
   return result;
 }
 
+void cm_tx_room(int port, int room, long long cycle) {
+  if (port == 0) cm_msg_tx_room(room >= 1 << 30 ? CM_INF : room, cycle);
+}
+
+void cm_tx_offer(int port, int dw0, int dw1, long long cycle) {
+  if (port == 0) cm_msg_tx_offer((uint32_t)dw0, (uint32_t)dw1, cycle);
+}
+
 /* END OF TEST */
 int cm_tlp_damaged(int port, const svOpenArrayHandle dw, const svOpenArrayHandle damaged, int ndw) {
   uint32_t *words = load(dw, ndw);

@@ -291,6 +291,8 @@ void cm_msg_error_cause(uint32_t id, int kind, cm_cycle_t lo, int certain);
 void cm_msg_rx(int port, const cps_tlp_t *tlp, const cm_route_regs_t *regs, cm_cycle_t sop, cm_cycle_t eop);
 void cm_msg_port_down(int port, cm_cycle_t cycle);
 int cm_msg_tx(const uint32_t *dw, int ndw, cm_cycle_t sop, char *why, int size);
+void cm_msg_tx_room(long long room, cm_cycle_t cycle);
+void cm_msg_tx_offer(uint32_t dw0, uint32_t dw1, cm_cycle_t cycle);
 int cm_msg_outstanding(void);
 void cm_msg_final_check(void);
 

@@ -40,6 +40,17 @@ package cps_model_pkg;
     input longint eop_cycle
   );
   import "DPI-C" function void cm_rx_overrun(input int port);
+  import "DPI-C" function void cm_tx_room(
+    input int port,
+    input int room,
+    input longint cycle
+  );
+  import "DPI-C" function void cm_tx_offer(
+    input int port,
+    input int dw0,
+    input int dw1,
+    input longint cycle
+  );
   import "DPI-C" function int cm_tx_tlp(
     input int port,
     input int dw[],

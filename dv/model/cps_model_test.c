@@ -1285,6 +1285,71 @@ static void test_messages(void) {
         cm.errors - before, deliberate - start);
 }
 
+/* PME_TO_Ack answers stay owed while they wait for port 0's posted header credit */
+static int pme_turn_offs(int count, int spacing) {
+  uint32_t dw[4];
+  own_message(dw, CPS_MSG_BCAST, CPS_MSG_PME_TURN_OFF, 0x0000);
+  for (int i = 0; i < count; i++) {
+    rx(0, dw, 4);
+    now += spacing;
+  }
+  return outstanding();
+}
+
+static int pme_answers(int count) {
+  uint32_t msg[4];
+  int refused = 0;
+  own_message(msg, CPS_MSG_GATHER, CPS_MSG_PME_TO_ACK, 0x0000);
+  for (int i = 0; i < count; i++) {
+    refused += tx(0, msg, 4) != 0;
+    now += 20;
+  }
+  return refused;
+}
+
+static void test_pme_owed(void) {
+  uint32_t msg[4];
+  int before = cm.errors, start = deliberate, n = cm.nports;
+
+  for (int p = 1; p < n; p++) cm_model_port_down(p, now);
+  now += 100;
+  own_message(msg, CPS_MSG_GATHER, CPS_MSG_PME_TO_ACK, 0x0000);
+
+  /* no room: N - 1 owed, the N-th turn-off gets none */
+  cm_msg_tx_room(0, now);
+  CHECK(pme_turn_offs(n, 400) == n - 1, "N - 1 answers owed without posted credit (%d)", outstanding());
+  cm_msg_tx_room(2 * n, now);
+  CHECK(pme_answers(n - 1) == 0, "N - 1 answers once credit returns");
+  CHECK(pme_answers(1) == 1, "and no N-th");
+  deliberate++;
+
+  /* room for one answer, which is offered: it is no longer owed */
+  cm_msg_tx_room(1, now);
+  CHECK(pme_turn_offs(1, 50) == 1, "one answer owed");
+  cm_msg_tx_offer(msg[0], msg[1], now);
+  now += 400;
+  CHECK(pme_turn_offs(n, 400) == n, "N answers once the first waits only for tx_ready (%d)", outstanding());
+  cm_msg_tx_room(CM_INF, now);
+  CHECK(pme_answers(n) == 0, "N answers leave");
+  CHECK(pme_answers(1) == 1, "and no more");
+  deliberate++;
+
+  /* room for one answer that is never seen offered: N - 1 or N answers */
+  cm_msg_tx_room(1, now);
+  CHECK(pme_turn_offs(n + 1, 400) == n - 1, "N - 1 answers surely owed with room for one (%d)", outstanding());
+  cm_msg_tx_room(CM_INF, now);
+  CHECK(pme_answers(n) == 0, "N answers accepted");
+  CHECK(pme_answers(1) == 1, "and no more");
+  deliberate++;
+
+  now += 400;
+  for (int p = 1; p < n; p++) cm_model_port_up(p, now);
+  now += 3000;
+  CHECK(outstanding() == 0, "nothing owed at the end of the PME_TO_Ack test");
+  CHECK(cm.errors - before == deliberate - start, "%d model errors in the PME_TO_Ack test, %d deliberate",
+        cm.errors - before, deliberate - start);
+}
+
 int main(void) {
   cm_model_init(0, 1);
   test_codec();
@@ -1304,6 +1369,7 @@ int main(void) {
   test_source_down();
   test_uncertainty();
   test_messages();
+  test_pme_owed();
   test_random(20000);
   test_errors_and_resets();
   enumerate();
@@ -1325,6 +1391,7 @@ int main(void) {
   test_report_up();
   test_source_down();
   test_messages();
+  test_pme_owed();
   test_random(5000);
   CHECK(cm_model_final_check() == deliberate, "small build: %d model errors, %d deliberate", cm.errors, deliberate);
 

@@ -49,15 +49,33 @@ static int intx_sent[4];            /* last state sent for each upstream wire */
 static cm_cycle_t intx_basis[4];    /* cycle that justified the last message */
 static int intx_messages[4];
 
-/* PME_TO_ACK GATHERING */
+/* PME_TO_ACK GATHERING
+ * A wait that ended is kept with the span in which it ended; an uncertain one may
+ * not have ended at all. Whether each got an answer is settled by pme_search. */
+#define PME_WAITS 256
+#define PME_ROOM_LOG 1024
+
+typedef struct {
+  cm_cycle_t lo, hi;
+  int certain;
+} pme_wait_t;
+
 static int pme_waiting;
 static uint32_t pme_awaited, pme_maybe, pme_answered;
 static cm_cycle_t pme_last_answer;
-static cm_cycle_t pme_causes[256];
-static int pme_cause_certain[256];
-static int pme_cause_used[256];
-static int pme_ncauses;
-static int pme_maybe_cause; /* uncertain cause of the wait in progress, -1 for none */
+static pme_wait_t pme_waits[PME_WAITS];
+static int pme_nwaits;
+static int pme_maybe_wait; /* uncertain end of the wait in progress, -1 for none */
+static cm_cycle_t pme_sent[PME_WAITS];    /* sop of each PME_TO_Ack at port 0 */
+static cm_cycle_t pme_offered[PME_WAITS]; /* first cycle each was offered on tx_* */
+static int pme_nsent, pme_noffered;
+
+/* port 0's VC0 posted header room at the pins, from the testbench */
+static struct {
+  cm_cycle_t cycle;
+  long long room;
+} room_log[PME_ROOM_LOG];
+static int room_count;
 
 /* RESETS */
 void cm_msg_reset(cm_cycle_t cycle) {
@@ -71,8 +89,9 @@ void cm_msg_reset(cm_cycle_t cycle) {
   }
   pme_waiting = 0;
   pme_awaited = pme_maybe = pme_answered = 0;
-  pme_ncauses = 0;
-  pme_maybe_cause = -1;
+  pme_nwaits = 0;
+  pme_maybe_wait = -1;
+  pme_nsent = pme_noffered = 0;
 }
 
 /* ERROR CAUSES */
@@ -244,60 +263,151 @@ static int intx_message(int w, int value, cm_cycle_t sop, char *why, int size) {
   return 0;
 }
 
-/* PME_TO_ACK */
-/* Up to N - 1 answers can be owed, each until its PME_TO_Ack leaves on port 0. A
- * wait that ends while N - 1 are owed gets no answer of its own. */
-static void pme_cause(cm_cycle_t time, int certain) {
-  int owed = 0;
-  if (pme_ncauses == 256) {
+/* PME_TO_ACK
+ * Up to N - 1 answers can be owed, each until port 0's posted header credit for it
+ * is consumed, and a wait that ends while N - 1 are owed gets no answer. The model
+ * does not see the consumption. It lies between the end of the wait and the
+ * answer's first beat, no later than the cycle in which the answer is first offered
+ * on tx_*, and no more answers can hold consumed credit than the room that port 0's
+ * partner leaves at the pins beside the TLPs begun there. */
+static void pme_wait_ended(cm_cycle_t time, int certain) {
+  if (pme_nwaits == PME_WAITS) {
     cm_error("PME_TO_Ack causes overflow the model's table");
     return;
   }
-  for (int i = 0; i < pme_ncauses; i++) owed += pme_cause_certain[i] && !pme_cause_used[i];
-  if (owed >= cm.nports - 1) return;
-  pme_causes[pme_ncauses] = time;
-  pme_cause_certain[pme_ncauses] = certain;
-  pme_cause_used[pme_ncauses] = 0;
-  pme_ncauses++;
+  pme_waits[pme_nwaits].lo = time;
+  pme_waits[pme_nwaits].hi = time;
+  pme_waits[pme_nwaits].certain = certain;
+  pme_nwaits++;
+}
+
+static int count_through(const cm_cycle_t *list, int count, cm_cycle_t cycle) {
+  int n = 0;
+  for (int i = 0; i < count; i++) n += list[i] <= cycle;
+  return n;
+}
+
+static long long room_at(cm_cycle_t cycle) {
+  long long room = CM_INF;
+  for (int i = 0; i < room_count && room_log[i].cycle <= cycle; i++) room = room_log[i].room;
+  return room;
+}
+
+void cm_msg_tx_room(long long room, cm_cycle_t cycle) {
+  if (room_count && room_log[room_count - 1].room == room) return;
+  if (room_count && room_log[room_count - 1].cycle >= cycle) {
+    room_log[room_count - 1].room = room;
+    return;
+  }
+  if (room_count == PME_ROOM_LOG) {
+    /* the oldest half is past every wait the model still weighs */
+    memmove(room_log, room_log + PME_ROOM_LOG / 2, (PME_ROOM_LOG / 2) * sizeof(room_log[0]));
+    room_count = PME_ROOM_LOG / 2;
+  }
+  room_log[room_count].cycle = cycle;
+  room_log[room_count].room = room;
+  room_count++;
+}
+
+void cm_msg_tx_offer(uint32_t dw0, uint32_t dw1, cm_cycle_t cycle) {
+  if (dw0 != (0x30000000u | (uint32_t)CPS_MSG_GATHER << 24) || (dw1 & 0xffu) != CPS_MSG_PME_TO_ACK) return;
+  if (pme_noffered < PME_WAITS) pme_offered[pme_noffered++] = cycle;
+}
+
+/* Walks the waits in order with every answer count k and owed count k - q that the
+ * rules allow, q being the answers whose credit is consumed. Returns the fewest
+ * answers that a path consistent with the PME_TO_Acks sent so far gives, or -1 when
+ * none is consistent. */
+static int pme_search(void) {
+  static unsigned char reach[PME_WAITS + 1][CM_MAX_PORTS], next[PME_WAITS + 1][CM_MAX_PORTS];
+  pme_wait_t order[PME_WAITS];
+  int limit = cm.nports - 1, fewest = -1;
+
+  memcpy(order, pme_waits, (size_t)pme_nwaits * sizeof(order[0]));
+  for (int i = 1; i < pme_nwaits; i++) {
+    pme_wait_t wait = order[i];
+    int j = i;
+    for (; j > 0 && order[j - 1].lo > wait.lo; j--) order[j] = order[j - 1];
+    order[j] = wait;
+  }
+  memset(reach, 0, sizeof(reach));
+  reach[0][0] = 1;
+
+  for (int w = 0; w < pme_nwaits; w++) {
+    const pme_wait_t *wait = &order[w];
+    cm_cycle_t last = wait->hi + CM_LOCAL_LATENCY;
+    int need = count_through(pme_sent, pme_nsent, wait->lo);
+    int low = count_through(pme_sent, pme_nsent, wait->lo - 1);
+    int offered = count_through(pme_offered, pme_noffered, wait->lo - 1);
+    long long high = CM_INF;
+
+    /* the switch ends the wait up to CM_LOCAL_LATENCY after the model, and room
+     * granted after the model's latest news is not known yet */
+    if (offered > low) low = offered;
+    if (last <= cm.now - 64) high = count_through(pme_sent, pme_nsent, last) + room_at(last);
+    memset(next, 0, sizeof(next));
+    for (int k = need; k < pme_nwaits; k++) {
+      for (int owed = 0; owed <= limit && owed <= k; owed++) {
+        int q = k - owed;
+        if (!reach[k][owed]) continue;
+        if (!wait->certain) next[k][owed] = 1;
+        for (int consumed = q > low ? q : low; consumed <= k && consumed <= high; consumed++) {
+          int now_owed = k - consumed;
+          if (now_owed < limit) next[k + 1][now_owed + 1] = 1;
+          else next[k][now_owed] = 1;
+        }
+      }
+    }
+    memcpy(reach, next, sizeof(reach));
+  }
+
+  for (int k = pme_nsent; k <= pme_nwaits && fewest < 0; k++)
+    for (int owed = 0; owed <= limit && owed <= k; owed++)
+      if (reach[k][owed]) fewest = k;
+  return fewest;
 }
 
 /* A port of unknown state that has not answered lets the wait end or not. The
- * cause of a wait is made once, uncertain while such ports are silent and certain
- * when every port has answered. */
+ * wait is kept once, uncertain while such ports are silent, and certain, ending
+ * anywhere in the span since, when every port has answered. */
 static void pme_check_done(cm_cycle_t time) {
   if (!pme_waiting) return;
   if (pme_last_answer < time) pme_last_answer = time;
   if (((pme_awaited | pme_maybe) & ~pme_answered) == 0) {
-    if (pme_maybe_cause >= 0) pme_cause_certain[pme_maybe_cause] = !pme_cause_used[pme_maybe_cause];
-    else pme_cause(pme_last_answer, 1);
+    if (pme_maybe_wait >= 0) {
+      pme_waits[pme_maybe_wait].hi = pme_last_answer;
+      pme_waits[pme_maybe_wait].certain = 1;
+    } else {
+      pme_wait_ended(pme_last_answer, 1);
+    }
     pme_waiting = 0;
-    pme_maybe_cause = -1;
-  } else if ((pme_awaited & ~pme_answered) == 0 && pme_maybe_cause < 0) {
-    int count = pme_ncauses;
-    pme_cause(pme_last_answer, 0);
-    if (pme_ncauses > count) pme_maybe_cause = count;
+    pme_maybe_wait = -1;
+  } else if ((pme_awaited & ~pme_answered) == 0 && pme_maybe_wait < 0) {
+    pme_wait_ended(pme_last_answer, 0);
+    pme_maybe_wait = pme_nwaits - 1;
   }
 }
 
 /* a restarted wait that only ports of unknown state held open may have ended */
 static void pme_abandon(void) {
   pme_waiting = 0;
-  pme_maybe_cause = -1;
+  pme_maybe_wait = -1;
 }
 
 static int pme_message(cm_cycle_t sop, char *why, int size) {
-  int best = -1;
-  for (int pass = 0; pass < 2 && best < 0; pass++) {
-    for (int i = 0; i < pme_ncauses; i++) {
-      if (pme_cause_used[i] || pme_causes[i] >= sop || pme_cause_certain[i] != (pass == 0)) continue;
-      if (best < 0 || pme_causes[i] < pme_causes[best]) best = i;
-    }
-  }
-  if (best < 0) {
-    snprintf(why, (size_t)size, "PME_TO_Ack at cycle %lld, but no PME_Turn_Off wait had ended unanswered", sop);
+  if (pme_nsent == PME_WAITS) {
+    snprintf(why, (size_t)size, "PME_TO_Ack at cycle %lld overflows the model's table", sop);
     return 2;
   }
-  pme_cause_used[best] = 1;
+  pme_sent[pme_nsent++] = sop;
+  if (pme_search() < 0) {
+    pme_nsent--;
+    snprintf(why, (size_t)size, "PME_TO_Ack at cycle %lld, but no PME_Turn_Off wait that ended before it owed one",
+             sop);
+    return 2;
+  }
+  /* an answer whose offer was not reported was offered at its first beat */
+  if (pme_noffered < pme_nsent) pme_offered[pme_noffered++] = sop;
   return 0;
 }
 
@@ -416,7 +526,10 @@ int cm_msg_outstanding(void) {
     int state = intx_final(w);
     if (state != 2 && state != intx_sent[w]) count++;
   }
-  for (int i = 0; i < pme_ncauses; i++) count += pme_cause_certain[i] && !pme_cause_used[i];
+  {
+    int fewest = pme_search();
+    if (fewest > pme_nsent) count += fewest - pme_nsent;
+  }
   return count;
 }
 
@@ -432,10 +545,10 @@ void cm_msg_final_check(void) {
                names[w], state ? "asserted" : "deasserted", intx_sent[w] ? "Assert_INTx" : "Deassert_INTx or none",
                intx_messages[w]);
   }
-  for (int i = 0; i < pme_ncauses; i++) {
-    if (pme_cause_certain[i] && !pme_cause_used[i]) {
-      cm_error("the PME_TO_Ack wait that ended at cycle %lld sent no PME_TO_Ack to port 0", pme_causes[i]);
-      break;
-    }
+  {
+    int fewest = pme_search();
+    if (fewest > pme_nsent)
+      cm_error("%d PME_TO_Ack left at port 0, but the PME_Turn_Off waits that ended owe at least %d", pme_nsent,
+               fewest);
   }
 }

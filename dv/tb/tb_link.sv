@@ -549,6 +549,7 @@ module tb_link
     if (tx_valid && tx_sop && !tx_busy[PORT] && !tx_offered) begin
       tx_first_sop[PORT] = cycle;
       tx_offered = 1'b1;
+      cm_tx_offer(PORT, tx_data[31:0], tx_data[63:32], cycle);
     end
 
     if (state != LINK_IS_UP && state != LINK_IN_L1 && state != LINK_RECOVERING) begin
@@ -583,6 +584,17 @@ module tb_link
         end
       end
     end
+    tx_report_room();
+  endfunction
+
+  // Posted header room on VC0, which the model weighs for PME_TO_Ack answers owed
+  int room_reported = -1;
+
+  function automatic void tx_report_room();
+    int room;
+    room = partner_infinite[PORT][0][FC_PH] ? 1 << 30 : tx_limit(0, int'(FC_PH)) - tx_consumed[0][FC_PH];
+    if (room != room_reported) cm_tx_room(PORT, room, cycle);
+    room_reported = room;
   endfunction
 
   // LINK POWER MONITOR

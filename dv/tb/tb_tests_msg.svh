@@ -642,24 +642,64 @@
   endtask
 
   // PME OWED: with every downstream link down each PME_Turn_Off ends its wait at once.
-  // Port 0's partner gives no posted credit, so the answers stay owed: N - 1 of them
-  // are answered and the N-th PME_Turn_Off gets no answer of its own.
+  // An answer is owed until port 0's posted header credit for it is consumed. The
+  // partner starts with no posted credit, so N - 1 answers are owed and the N-th
+  // PME_Turn_Off gets none. Later the partner leaves room for exactly one answer and
+  // holds tx_ready low. Once that answer is offered on tx_* it waits only for
+  // tx_ready and is no longer owed, so N more PME_Turn_Off give N - 1 answers owed.
+  // Credit is always granted with room to spare, so an answer too many would leave.
+  task automatic send_turn_offs(input int count, input int spacing);
+    for (int round = 0; round < count; round++) begin
+      send(0, turn_off());
+      repeat (spacing) @(negedge clk);
+    end
+  endtask
+
   task automatic test_pme_owed();
     int earlier;
+    int ready_pct;
+    longint start;
     tx_log_enable = 1'b1;
     for (int port = 1; port < NUM_PORTS; port++) link_hold_down[port] = 1'b1;
     for (int port = 1; port < NUM_PORTS; port++) wait_link(port, LINK_DOWN);
     repeat (50) @(negedge clk);
+
+    // Waiting for posted credit
+    note_phase($sformatf("%0d PME_Turn_Off with no posted credit", NUM_PORTS));
     earlier = acks_upstream();
-    for (int round = 0; round < NUM_PORTS; round++) begin
-      note_phase($sformatf("PME_Turn_Off %0d of %0d with no downstream port up", round + 1, NUM_PORTS));
-      send(0, turn_off());
-      repeat (100) @(negedge clk);
-    end
+    send_turn_offs(NUM_PORTS, 100);
+    repeat (300) @(negedge clk);
     if (acks_upstream() != earlier) tb_error("pme_owed: a PME_TO_Ack left without posted credit");
-    note_phase("posted credit returns");
     partner_grant[0][0][FC_PH] += 2 * NUM_PORTS;
-    expect_acks(earlier, NUM_PORTS - 1, 2000, "answers owed");
+    expect_acks(earlier, NUM_PORTS - 1, 2000, "answers owed while posted credit was missing");
+
+    // Spend the spare credit but one, one answer at a time
+    note_phase("answers that leave at once");
+    for (int round = 0; round < NUM_PORTS; round++) begin
+      earlier = acks_upstream();
+      send_turn_offs(1, 0);
+      expect_acks(earlier, 1, 2000, "an answer with posted credit");
+    end
+
+    // Waiting only for tx_ready
+    note_phase("an answer that waits only for tx_ready");
+    ready_pct = tx_ready_pct[0];
+    tx_ready_pct[0] = 0;
+    repeat (4) @(negedge clk);
+    earlier = acks_upstream();
+    start = cycle;
+    send_turn_offs(1, 0);
+    while (tx_first_sop[0] < start && cycle - start < 2000) @(negedge clk);
+    if (tx_first_sop[0] < start) tb_error("pme_owed: the answer with posted credit was never offered on tx_*");
+    note_phase($sformatf("%0d PME_Turn_Off behind it with no posted credit left", NUM_PORTS));
+    send_turn_offs(NUM_PORTS, 100);
+    repeat (300) @(negedge clk);
+    if (acks_upstream() != earlier) tb_error("pme_owed: a PME_TO_Ack left while tx_ready was low");
+    tx_ready_pct[0] = ready_pct;
+    expect_acks(earlier, 1, 2000, "the answer that waited only for tx_ready");
+    partner_grant[0][0][FC_PH] += 2 * NUM_PORTS;
+    expect_acks(earlier, NUM_PORTS, 2000, "answers owed behind the one that waited only for tx_ready");
+
     for (int port = 1; port < NUM_PORTS; port++) link_hold_down[port] = 1'b0;
     for (int port = 1; port < NUM_PORTS; port++) wait_link(port, LINK_L0);
     wake_all();
