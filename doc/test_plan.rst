@@ -396,7 +396,18 @@ A hot reset keeps the model's open changes of the sticky and safety
 registers. An injected TLP that a hot reset meets may have been found or
 not, so the model leaves the hop's counters open until an APB write clears
 them, and ``par_hot_reset`` checks that the injection register, the counter,
-CONTAIN and FAULT agree.
+CONTAIN and FAULT show one of the three outcomes that the specification
+allows:
+
+- The error was found. The counter went up by one, CONTAIN holds the ingress
+  port, FAULT is set and INJECT_ARM is clear.
+- The TLP never reached the hop. Nothing is counted or contained, FAULT is
+  clear and INJECT_ARM is still set.
+- The injection was made and the reset discarded the TLP before the check.
+  INJECT_ARM is clear and nothing is counted, contained or faulted.
+
+Any other mix fails, as does a ``fault`` pin that disagrees with FAULT or a
+count at another hop.
 
 While a port is contained the model expects none of its TLPs to leave and no
 completion for them. The TLPs it sent before the containment, and those that
@@ -429,8 +440,8 @@ A message that leaves at port 0 is then checked as follows.
   Assert_INTx. Each needs the collapsed wire to have held its new state since
   the cause of the previous one, and the last one sent must match the wire at
   the end of the test.
-- A PME_TO_Ack needs a wait that ended before its first beat, and each ended
-  wait needs exactly one.
+- A PME_TO_Ack needs a wait that ended before its first beat and owed an
+  answer, and each such wait needs exactly one.
 
 An error recorded while a write of an enable, mask or severity bit that
 decides its message may have been served, from the eop of its cause to the
@@ -439,11 +450,30 @@ An Assert_INTx received by a port that may not yet be reported up may be
 dropped. The ports a PME_Turn_Off waits for are taken in the cycle of its
 last beat: a port whose link returned less than 10 cycles before is not
 waited for, and one that returned earlier but has sent no TLP since may be.
-An answer is owed until its PME_TO_Ack starts at port 0's pins, and a wait
-that ends while N - 1 are owed gets none. The tests keep register
-writes away from errors, and send to each downstream port first so that the
-model sees it reported up. A message still owed counts as a TLP outstanding
-at port 0, so the drain waits for it.
+The tests keep register writes away from errors, and send to each
+downstream port first so that the model sees it reported up. A message still
+owed counts as a TLP outstanding at port 0, so the drain waits for it.
+
+An answer is owed until port 0's posted header credit for it is consumed,
+and a wait that ends while N - 1 are owed gets none. The testbench cannot see
+the consumption, so the model bounds it from what it can see:
+
+- It is no earlier than the end of the wait and no later than the first
+  cycle in which the answer is offered on ``tx_*``, since an offered answer
+  waits only for ``tx_ready``. Port 0's link partner tells the model of every
+  TLP offered for the first time.
+- No more answers can hold consumed credit than the room that the partner
+  leaves at the pins, which is its VC0 posted header CREDIT_LIMIT less the
+  headers begun there and not nullified. The partner tells the model of every
+  change of that room.
+- The switch may end a wait up to 256 cycles after the cycle the model
+  gives it, the latency bound of the local sink.
+
+The model walks the waits in order and keeps every count of answers given and
+owed that these bounds allow. A PME_TO_Ack fails when no such path has an
+answer for it, and the test fails at the end when every path owes more
+answers than were sent. When the bounds pin the consumption the count is
+exact.
 
 The model cannot see when the switch frees a received TLP's space, so it
 cannot tell on its own which TLP overflowed the credits. The link partner
@@ -523,8 +553,9 @@ par_hot_reset    a header error contains port 1, then a hot reset, after
                  1's TLPs are discarded until the release; then a one-beat
                  TLP with an injected header error and a hot reset 0 to 15
                  cycles after its first beat, where INJECT_ARM, the
-                 counter, the CONTAIN bit and FAULT must all show the error
-                 found or all show it not made
+                 counter, the CONTAIN bit and FAULT must show the error
+                 found, the injection still armed or the injection spent
+                 with nothing found; at least one error must be found
 par_count        256 first-beat payload injections at egress 1 in a row,
                  the counter checked every 64; ``+PAR_COUNT=65540`` runs
                  to the 0xFFFF saturation, about 1.6 million cycles, which
@@ -546,7 +577,12 @@ pme_sample       port 3's link returns and a PME_Turn_Off's last beat is
                  after the last beat
 pme_owed         every downstream link down and no posted credit from port
                  0's partner; N PME_Turn_Off each end their wait at once,
-                 and once the credit returns exactly N - 1 PME_TO_Ack leave
+                 and once 2N credits arrive exactly N - 1 PME_TO_Ack leave;
+                 N more PME_Turn_Off, each answered before the next, leave
+                 room for one answer; then with ``tx_ready`` of port 0 low one
+                 PME_Turn_Off whose answer is offered on ``tx_*``, and N
+                 more behind it, so that once ``tx_ready`` returns and 2N
+                 credits arrive exactly N PME_TO_Ack leave
 ================ ==========================================================
 
 Unit tests
