@@ -36,9 +36,6 @@ module cps_rx_credit
     output logic [NUM_VC-1:0][FC_DATA_W-1:0] fc_cpld
 );
 
-  localparam int GIVE_HDR_W = 3;  // three buffer returns and one discard
-  localparam int GIVE_DATA_W = NEED_W + 1;
-
   // ADVERTISED CREDITS
   function automatic logic [FC_HDR_W-1:0] advertised_hdr(input logic vc, input cls_e cls);
     unique case ({
@@ -71,8 +68,10 @@ module cps_rx_credit
   logic [NUM_VC-1:0][NUM_CLS-1:0][  FC_DATA_W-1:0] alloc_data;
   logic [NUM_VC-1:0][NUM_CLS-1:0][   FC_HDR_W-1:0] free_hdr;  // allocated less received
   logic [NUM_VC-1:0][NUM_CLS-1:0][  FC_DATA_W-1:0] free_data;
-  logic [NUM_VC-1:0][NUM_CLS-1:0][ GIVE_HDR_W-1:0] give_hdr;  // returns of the previous cycle
-  logic [NUM_VC-1:0][NUM_CLS-1:0][GIVE_DATA_W-1:0] give_data;
+  logic [NUM_VC-1:0][NUM_CLS-1:0][           1:0] give_hdr;  // buffer returns of the previous cycle
+  logic [NUM_VC-1:0][NUM_CLS-1:0][      DCRD_W:0] give_data;
+  logic [NUM_VC-1:0][NUM_CLS-1:0]                 drop_hdr;  // own discard of the previous cycle
+  logic [NUM_VC-1:0][NUM_CLS-1:0][   NEED_W-1:0]  drop_data;
 
   // RESERVATION OF THE TLP BEING RECEIVED
   logic                                            held;
@@ -135,6 +134,8 @@ module cps_rx_credit
           free_data[vc][cls]  <= advertised_data(vc[0], cls_e'(cls));
           give_hdr[vc][cls]   <= '0;
           give_data[vc][cls]  <= '0;
+          drop_hdr[vc][cls]   <= 1'b0;
+          drop_data[vc][cls]  <= '0;
         end
       end
     end else begin
@@ -147,16 +148,21 @@ module cps_rx_credit
           restore_here = restore && held_vc == vc[0] && held_cls == cls_e'(cls);
           discard_here = discard_valid && discard_vc == vc[0] && discard_cls == cls_e'(cls);
 
-          alloc_hdr[vc][cls] <= alloc_hdr[vc][cls] + FC_HDR_W'(give_hdr[vc][cls]);
-          alloc_data[vc][cls] <= alloc_data[vc][cls] + FC_DATA_W'(give_data[vc][cls]);
+          alloc_hdr[vc][cls] <= alloc_hdr[vc][cls] + FC_HDR_W'(give_hdr[vc][cls]) + FC_HDR_W'(drop_hdr[vc][cls]);
+          alloc_data[vc][cls] <= alloc_data[vc][cls] + FC_DATA_W'(give_data[vc][cls])
+              + FC_DATA_W'(drop_data[vc][cls]);
 
-          free_hdr[vc][cls] <= free_hdr[vc][cls] + FC_HDR_W'(give_hdr[vc][cls])
+          free_hdr[vc][cls] <= free_hdr[vc][cls] + FC_HDR_W'(give_hdr[vc][cls]) + FC_HDR_W'(drop_hdr[vc][cls])
               + FC_HDR_W'(restore_here) - FC_HDR_W'(take_here);
-          free_data[vc][cls] <= free_data[vc][cls] + FC_DATA_W'(give_data[vc][cls])
+          free_data[vc][cls] <= free_data[vc][cls] + FC_DATA_W'(give_data[vc][cls]) + FC_DATA_W'(drop_data[vc][cls])
               + (restore_here ? FC_DATA_W'(held_need) : '0) - (take_here ? FC_DATA_W'(tlp_need) : '0);
 
-          give_hdr[vc][cls] <= GIVE_HDR_W'(ret_hdr[vc][cls]) + GIVE_HDR_W'(discard_here);
-          give_data[vc][cls] <= GIVE_DATA_W'(ret_data[vc][cls]) + (discard_here ? GIVE_DATA_W'(discard_need) : '0);
+          // The buffer's returns end a long path from the crossbar, so they are registered as
+          // they come, apart from the port's own discards
+          give_hdr[vc][cls] <= ret_hdr[vc][cls];
+          give_data[vc][cls] <= ret_data[vc][cls];
+          drop_hdr[vc][cls] <= discard_here;
+          drop_data[vc][cls] <= discard_here ? discard_need : '0;
         end
       end
     end
