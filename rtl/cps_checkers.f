@@ -9,7 +9,9 @@ rtl/tx/cps_tx_bind.sv
 rtl/xbar/cps_xbar_checker.sv
 rtl/xbar/cps_xbar_bind.sv
 rtl/tas/cps_tas_checker.sv
+rtl/tas/cps_tas_egress_checker.sv
 rtl/tas/cps_tas_bind.sv
+rtl/tas/cps_tas_egress_bind.sv
 rtl/tas/cps_tas_sched_checker.sv
 rtl/tas/cps_tas_sched_bind.sv
 rtl/tas/cps_tas_common_checker.sv

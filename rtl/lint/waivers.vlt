@@ -14,6 +14,9 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cps_cand_if.sv" -match "*'stored'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/cps_top.sv" -match "*'egress_backlog_dw'*"
 lint_off -rule UNUSEDPARAM -file "*rtl/common/cps_pkg.sv" -match "*'SLOT_IDX_W'*"
 
+// The local sink has no schedule, so no guard reads its winner's stream start
+lint_off -rule PINCONNECTEMPTY -file "*rtl/top/cps_top.sv" -match "*'gnt_start'*"
+
 // The arbiter counts its weights in grants, so no unit reads the answer yet
 lint_off -rule UNUSEDSIGNAL -file "*rtl/if/cps_grant_if.sv" -match "*'gnt_acc'*"
 

@@ -2,8 +2,10 @@
 module cps_tas
   import cps_pkg::*;
 #(
-    parameter int EGRESS   = 0,
-    parameter int WEIGHT_W = 4
+    parameter int EGRESS       = 0,
+    parameter int WEIGHT_W     = 4,
+    parameter int START_W      = 1,  // earliest start of a candidate on its stream
+    parameter int CHARGE_DELAY = 0   // cycles by which the credit report shows an accept late
 ) (
     input logic clk,
     input logic rst_n,
@@ -15,7 +17,11 @@ module cps_tas
 
     // SCHEDULE, open and equal weights where no schedule is attached
     input logic [NUM_EGRESS-1:0][  NUM_VC-1:0][NUM_CLS-1:0] cand_open = '1,
-    input logic [NUM_EGRESS-1:0][WEIGHT_W-1:0]              weight = {NUM_EGRESS{WEIGHT_W'(1)}}
+    input logic [NUM_EGRESS-1:0][WEIGHT_W-1:0]              weight = {NUM_EGRESS{WEIGHT_W'(1)}},
+
+    // STREAM START OF EACH CANDIDATE, registered with the grant
+    input  logic [NUM_EGRESS-1:0][NUM_VC-1:0][NUM_CLS-1:0][START_W-1:0] cand_start = '0,
+    output logic [    START_W-1:0]                                      gnt_start
 );
 
   localparam int NUM_QUEUES = NUM_VC * NUM_CLS;  // queues of one ingress, index vc * NUM_CLS + cls
@@ -32,6 +38,7 @@ module cps_tas
   logic [NUM_VC-1:0][NUM_CLS-1:0] in_flight;  // the grant in flight draws on this pool
   logic [NUM_VC-1:0][NUM_CLS-1:0] hdr_free;
   logic [NUM_VC-1:0][NUM_CLS-1:0][DCRD_W-1:0] data_held;  // data credits of the grant in flight
+  logic [NUM_VC-1:0][NUM_CLS-1:0][DCRD_W-1:0] data_charged;
   logic [NUM_QUEUES-1:0] regrant[NUM_EGRESS];  // the candidate of the grant in flight
   logic serve_vc1;
 
@@ -56,8 +63,11 @@ module cps_tas
   logic [BEATS_W-1:0] win_beats;
   logic win_bcast;
   logic win_stored;
-  logic [WEIGHT_W-1:0] win_weight;
-  logic [WEIGHT_W-1:0] wrr_next_used;
+  logic [START_W-1:0] win_start;
+  logic [NUM_EGRESS-1:0] wrr_pointer;  // the ingress at the VC0 pointer
+  logic [NUM_EGRESS-1:0] wrr_last;  // a VC0 grant to the ingress ends its turn
+  logic [NUM_QUEUES-1:0] vc1_queue_next[NUM_EGRESS];
+  logic [NUM_QUEUES-1:0] vc0_queue_next[NUM_EGRESS];
 
   function automatic logic [NUM_EGRESS-1:0] first_ingress(input logic [NUM_EGRESS-1:0] request,
                                                           input logic [NUM_EGRESS-1:0] mask);
@@ -139,14 +149,59 @@ module cps_tas
   end
 
   // CREDIT CHECK
-  // The report shows accepts from the next cycle on, so the grant in flight is taken off its pool
-  // here. Its own candidate is not granted again before its queue head moves on. A candidate's
-  // data credits and the grant in flight's are added and compared with the pool in one step, one
+  // The report shows an accept from CHARGE_DELAY + 1 cycles after it on, so the grant in flight
+  // and the accepts not yet reported are taken off their pools here. Each is held for exactly the
+  // cycles in which the report misses it, so a partner with credits for one TLP is never held
+  // back by more. Its own candidate is not granted again before its queue head moves on. A
+  // candidate's data credits and those held are added and compared with the pool in one step, one
   // bit wider than the counters. A candidate without data needs no data credit.
+  logic [CHARGE_DELAY:0] charge_valid;
+  logic                  charge_vc      [CHARGE_DELAY+1];
+  cls_e                  charge_cls     [CHARGE_DELAY+1];
+  logic [  DCRD_W-1:0]   charge_dcrd    [CHARGE_DELAY+1];
+
+  assign charge_valid[0] = 1'b0;
+  assign charge_vc[0]    = 1'b0;
+  assign charge_cls[0]   = CLS_P;
+  assign charge_dcrd[0]  = '0;
+
+  for (genvar stage = 1; stage <= CHARGE_DELAY; stage++) begin : g_charge
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        charge_valid[stage] <= 1'b0;
+      end else begin
+        charge_valid[stage] <= (stage == 1) ? gnt.gnt_valid && gnt.gnt_acc : charge_valid[stage-1];
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      charge_vc[stage]   <= (stage == 1) ? gnt.gnt_vc : charge_vc[stage-1];
+      charge_cls[stage]  <= (stage == 1) ? gnt.gnt_cls : charge_cls[stage-1];
+      charge_dcrd[stage] <= (stage == 1) ? gnt.gnt_dcrd : charge_dcrd[stage-1];
+    end
+  end
+
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_pool_vc
     for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_pool_cls
+      logic [CHARGE_DELAY:0] pending;
+      logic [HCRD_W-1:0]     held;
+
+      for (genvar stage = 0; stage <= CHARGE_DELAY; stage++) begin : g_stage
+        assign pending[stage] = charge_valid[stage] && charge_cls[stage] == cls_e'(cls)
+            && (charge_vc[stage] == 1'(vc) || !vc1_en);
+      end
+
+      always_comb begin
+        held = HCRD_W'(in_flight[vc][cls]);
+        data_charged[vc][cls] = '0;
+        for (int stage = 1; stage <= CHARGE_DELAY; stage++) begin
+          held += HCRD_W'(pending[stage]);
+          data_charged[vc][cls] += pending[stage] ? charge_dcrd[stage] : '0;
+        end
+      end
+
       assign in_flight[vc][cls] = gnt.gnt_valid && gnt.gnt_cls == cls_e'(cls) && (gnt.gnt_vc == 1'(vc) || !vc1_en);
-      assign hdr_free[vc][cls] = crd.hdr_avail[vc][cls] > HCRD_W'(in_flight[vc][cls]);
+      assign hdr_free[vc][cls] = crd.hdr_avail[vc][cls] > held;
       assign data_held[vc][cls] = in_flight[vc][cls] ? gnt.gnt_dcrd : '0;
     end
   end
@@ -162,8 +217,8 @@ module cps_tas
             && gnt.gnt_cls == cls_e'(cls);
         assign ready[ingress][Queue] = elig[ingress][Queue] && !regrant[ingress][Queue] && hdr_free[vc][cls]
             && (desc[ingress][Queue].data_credits == '0
-            || (DCRD_W + 1)'(desc[ingress][Queue].data_credits) + (DCRD_W + 1)'(data_held[vc][cls])
-            <= (DCRD_W + 1)'(crd.data_avail[vc][cls]));
+            || (DCRD_W + 2)'(desc[ingress][Queue].data_credits) + (DCRD_W + 2)'(data_held[vc][cls])
+            + (DCRD_W + 2)'(data_charged[vc][cls]) <= (DCRD_W + 2)'(crd.data_avail[vc][cls]));
       end
     end
   end
@@ -184,6 +239,8 @@ module cps_tas
     assign vc1_queue_pick[ingress] = first_queue(sched_ready[ingress] & link_vc1, queue_mask[ingress]);
     assign vc0_queue_pick[ingress] = first_queue(sched_ready[ingress] & ~link_vc1, queue_mask[ingress]);
     assign queue_pick[ingress] = serve_vc1 ? vc1_queue_pick[ingress] : vc0_queue_pick[ingress];
+    assign vc1_queue_next[ingress] = queue_after(vc1_queue_pick[ingress]);
+    assign vc0_queue_next[ingress] = queue_after(vc0_queue_pick[ingress]);
   end
 
   // Round robin over ingresses on VC1, weighted round robin on VC0
@@ -199,11 +256,10 @@ module cps_tas
     win_beats  = '0;
     win_bcast  = 1'b0;
     win_stored = 1'b0;
-    win_weight = '0;
+    win_start  = '0;
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
       if (ingress_pick[ingress]) begin
-        win_src    = PORT_W'(ingress);
-        win_weight = weight[ingress];
+        win_src = PORT_W'(ingress);
         for (int queue = 0; queue < NUM_QUEUES; queue++) begin
           if (queue_pick[ingress][queue]) begin
             win_vc = 1'(queue / NUM_CLS);
@@ -212,14 +268,23 @@ module cps_tas
             win_beats = desc[ingress][queue].beats;
             win_bcast = desc[ingress][queue].bcast;
             win_stored = stored[ingress][queue];
+            win_start = cand_start[ingress][queue/NUM_CLS][queue%NUM_CLS];
           end
         end
       end
     end
   end
 
-  // A weight of 0 counts as 1
-  assign wrr_next_used = (|(ingress_pick & first_ingress('1, wrr_mask))) ? wrr_used + WEIGHT_W'(1) : WEIGHT_W'(1);
+  // WEIGHTED ROUND ROBIN
+  // Whether a VC0 grant ends an ingress's turn is known before the pick: the pointer's ingress
+  // ends it at its weight, any other after one grant. A weight of 0 counts as 1.
+  assign wrr_pointer = first_ingress('1, wrr_mask);
+
+  for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_turn
+    logic [WEIGHT_W-1:0] used_after;
+    assign used_after = wrr_pointer[ingress] ? wrr_used + WEIGHT_W'(1) : WEIGHT_W'(1);
+    assign wrr_last[ingress] = used_after >= weight[ingress];
+  end
 
   // ARBITER STATE
   always_ff @(posedge clk) begin
@@ -233,17 +298,17 @@ module cps_tas
     end else if (grant) begin
       for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
         if (ingress_pick[ingress]) begin
-          queue_mask[ingress] <= queue_after(queue_pick[ingress]);
+          queue_mask[ingress] <= serve_vc1 ? vc1_queue_next[ingress] : vc0_queue_next[ingress];
         end
       end
       if (serve_vc1) begin
         vc1_mask <= ingress_after(ingress_pick);
-      end else if (wrr_next_used >= win_weight) begin
+      end else if (|(ingress_pick & wrr_last)) begin
         wrr_mask <= ingress_after(ingress_pick);
         wrr_used <= '0;
       end else begin
         wrr_mask <= ingress_from(ingress_pick);
-        wrr_used <= wrr_next_used;
+        wrr_used <= (|(ingress_pick & wrr_pointer)) ? wrr_used + WEIGHT_W'(1) : WEIGHT_W'(1);
       end
     end
   end
@@ -266,6 +331,7 @@ module cps_tas
       gnt.gnt_dcrd  <= win_dcrd;
       gnt.gnt_beats <= win_beats;
       gnt.gnt_stored <= win_stored;
+      gnt_start      <= win_start;
     end
   end
 

@@ -1,6 +1,7 @@
 // Binds the egress scheduler checker.
 bind cps_tas cps_tas_checker #(
-    .EGRESS(EGRESS)
+    .EGRESS      (EGRESS),
+    .CHARGE_DELAY(CHARGE_DELAY)
 ) u_checker (
     .clk   (clk),
     .rst_n (rst_n),

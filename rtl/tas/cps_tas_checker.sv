@@ -2,7 +2,8 @@
 module cps_tas_checker
   import cps_pkg::*;
 #(
-    parameter int EGRESS = 0
+    parameter int EGRESS       = 0,
+    parameter int CHARGE_DELAY = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -47,17 +48,48 @@ module cps_tas_checker
     end
   end
 
-  // Eligible VC1 candidates with credits beside the grant in flight
+  // ACCEPTS NOT YET IN THE CREDIT REPORT
+  // The one of this cycle, and with CHARGE_DELAY 1 the one of the cycle before
+  logic acc_now;
+  logic acc_prev_valid;
+  logic acc_prev_vc;
+  cls_e acc_prev_cls;
+  logic [DCRD_W-1:0] acc_prev_dcrd;
+
+  if (CHARGE_DELAY > 1) begin : g_delay_check
+    $error("cps_tas_checker: a credit report more than one cycle late is not modelled");
+  end
+
+  assign acc_now = gnt.gnt_valid && gnt.gnt_acc;
+
+  always_ff @(posedge clk) begin
+    acc_prev_valid <= rst_n && acc_now && CHARGE_DELAY > 0;
+    acc_prev_vc    <= gnt.gnt_vc;
+    acc_prev_cls   <= gnt.gnt_cls;
+    acc_prev_dcrd  <= gnt.gnt_dcrd;
+  end
+
+  // Eligible VC1 candidates with credits beside the grant in flight and the accept not yet reported
   always_comb begin
     link_vc1_ready = 1'b0;
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
       for (int cls = 0; cls < NUM_CLS; cls++) begin
-        if (vc1_en && elig[ingress][1][cls] && cand_open[ingress][1][cls] && crd.hdr_avail[1][cls] != '0
-            && desc[ingress][1][cls].data_credits <= crd.data_avail[1][cls]
-            && !(gnt.gnt_valid && gnt.gnt_vc && gnt.gnt_cls == cls_e'(cls)
-            && (crd.hdr_avail[1][cls] < HCRD_W'(2) || gnt.gnt_src == PORT_W'(ingress)
-            || (DCRD_W + 1)'(desc[ingress][1][cls].data_credits) + (DCRD_W + 1)'(gnt.gnt_dcrd)
-               > (DCRD_W + 1)'(crd.data_avail[1][cls])))) begin
+        int held_hdr;
+        int held_data;
+        held_hdr  = 0;
+        held_data = 0;
+        if (gnt.gnt_valid && gnt.gnt_vc && gnt.gnt_cls == cls_e'(cls)) begin
+          held_hdr += 1;
+          held_data += int'(gnt.gnt_dcrd);
+        end
+        if (acc_prev_valid && acc_prev_vc && acc_prev_cls == cls_e'(cls)) begin
+          held_hdr += 1;
+          held_data += int'(acc_prev_dcrd);
+        end
+        if (vc1_en && elig[ingress][1][cls] && cand_open[ingress][1][cls] && int'(crd.hdr_avail[1][cls]) > held_hdr
+            && (desc[ingress][1][cls].data_credits == '0
+            || int'(desc[ingress][1][cls].data_credits) + held_data <= int'(crd.data_avail[1][cls]))
+            && !(gnt.gnt_valid && gnt.gnt_src == PORT_W'(ingress) && gnt.gnt_vc && gnt.gnt_cls == cls_e'(cls))) begin
           link_vc1_ready = 1'b1;
         end
       end
@@ -113,6 +145,42 @@ module cps_tas_checker
   a_vc1_first :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt.gnt_valid && !(gnt.gnt_vc && vc1_en_q) |->
       !link_vc1_ready_q);
+
+  // RESERVATIONS
+  // Every grant accepted and not yet in the credit report reserves its credits until its charge
+  // lands, and what is reserved fits what the report leaves, so reserved plus consumed stays within
+  // the partner's limit. A report of all ones (infinite, or a link just up) is not checked.
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_reserve_vc
+    for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_reserve_cls
+      int reserved_hdr;
+      int reserved_data;
+
+      always_comb begin
+        reserved_hdr  = 0;
+        reserved_data = 0;
+        if (acc_now && gnt.gnt_cls == cls_e'(cls) && (gnt.gnt_vc == 1'(vc) || !vc1_en)) begin
+          reserved_hdr += 1;
+          reserved_data += int'(gnt.gnt_dcrd);
+        end
+        if (acc_prev_valid && acc_prev_cls == cls_e'(cls) && (acc_prev_vc == 1'(vc) || !vc1_en)) begin
+          reserved_hdr += 1;
+          reserved_data += int'(acc_prev_dcrd);
+        end
+      end
+
+      a_reserved_within_limit :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          !(crd.hdr_avail[vc][cls] == '1 || $past(crd.hdr_avail[vc][cls] == '1)
+          || $past(crd.hdr_avail[vc][cls] == '1, 2) || $past(crd.hdr_avail[vc][cls] == '1, 3)) |->
+          reserved_hdr <= int'(crd.hdr_avail[vc][cls]));
+
+      a_reserved_data_within_limit :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          !(crd.data_avail[vc][cls] == '1 || $past(crd.data_avail[vc][cls] == '1)
+          || $past(crd.data_avail[vc][cls] == '1, 2) || $past(crd.data_avail[vc][cls] == '1, 3)) |->
+          reserved_data <= int'(crd.data_avail[vc][cls]));
+    end
+  end
 
   c_vc1 :
   cover property (@(posedge clk) disable iff (!rst_n || !reset_seen) gnt.gnt_valid && gnt.gnt_vc && vc1_en);

@@ -19,6 +19,13 @@ module cps_tas_common
     input logic [NUM_EGRESS-1:0][NUM_VC-1:0]              take_eop,
     input logic [NUM_EGRESS-1:0][NUM_VC-1:0][ PORT_W-1:0] accept_egress,
 
+    // GRANTS IN FLIGHT, per egress
+    input logic [NUM_EGRESS-1:0]              granted,
+    input logic [NUM_EGRESS-1:0][ PORT_W-1:0] granted_src,
+    input logic [NUM_EGRESS-1:0]              granted_vc,
+    input logic [NUM_EGRESS-1:0][BEATS_W-1:0] granted_beats,
+    input logic [NUM_EGRESS-1:0]              granted_stored,
+
     // MATCHED TLPS AND BEATS, per egress of the crossbar
     input logic [NUM_EGRESS-1:0]              matched,        // a grant was accepted
     input logic [NUM_EGRESS-1:0][BEATS_W-1:0] matched_beats,
@@ -155,9 +162,6 @@ module cps_tas_common
         end
       end
 
-      assign stream_late[ingress][vc] = (queued_flat[ingress][vc] != '0 && front_late_q)
-          || (queued_flat[ingress][vc] == QUEUE_W'(QUEUE_DEPTH) && second_late_q);
-
       // Cycles until the stream has sent what it accepted. A TLP waits for the beats matched ahead
       // of it on its egress, and the front of that egress for at most the tail of its own stream.
       logic [BUSY_W+1:0] done_start;
@@ -183,7 +187,27 @@ module cps_tas_common
         end
       end
 
-      assign stream_busy[ingress][vc] = done_q;
+      // A grant registered to the stream may be accepted in this cycle, which the stream's
+      // registers show only from the next one, so its beats count already.
+      logic [NUM_EGRESS-1:0] granted_here;
+      logic [BUSY_W+2:0]     busy_sum;
+
+      for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_granted
+        assign granted_here[egress] = granted[egress] && granted_src[egress] == PORT_W'(ingress)
+            && granted_vc[egress] == 1'(vc);
+      end
+
+      always_comb begin
+        busy_sum = (BUSY_W + 3)'(done_q);
+        for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+          busy_sum += granted_here[egress] ? (BUSY_W + 3)'(granted_beats[egress]) : '0;
+        end
+      end
+
+      assign stream_late[ingress][vc] = (queued_flat[ingress][vc] != '0 && front_late_q)
+          || (queued_flat[ingress][vc] == QUEUE_W'(QUEUE_DEPTH) && second_late_q)
+          || |(granted_here & ~granted_stored);
+      assign stream_busy[ingress][vc] = (|busy_sum[BUSY_W+2:BUSY_W]) ? '1 : busy_sum[BUSY_W-1:0];
     end
   end
 

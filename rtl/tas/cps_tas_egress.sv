@@ -46,8 +46,10 @@ module cps_tas_egress
   logic [           2:0]                          cand_tc    [NUM_EGRESS][NUM_VC][NUM_CLS];
   logic [   BEATS_W-1:0]                          cand_beats [NUM_EGRESS][NUM_VC][NUM_CLS];
   logic                                           cand_stored[NUM_EGRESS][NUM_VC][NUM_CLS];
+  logic [    NEED_W-1:0]                          cand_start [NUM_EGRESS][NUM_VC][NUM_CLS];
   logic                                           gate       [NUM_EGRESS][NUM_VC][NUM_CLS];
   logic [NUM_EGRESS-1:0][NUM_VC-1:0][NUM_CLS-1:0] cand_open;
+  logic [NUM_EGRESS-1:0][NUM_VC-1:0][NUM_CLS-1:0][NEED_W-1:0] start_flat;
 
   for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_cand
     for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
@@ -56,22 +58,20 @@ module cps_tas_egress
         assign cand_beats[ingress][vc][cls]  = cand[ingress].desc[EGRESS][vc][cls].beats;
         assign cand_stored[ingress][vc][cls] = cand[ingress].stored[EGRESS][vc][cls];
         assign cand_open[ingress][vc][cls]   = gate[ingress][vc][cls];
+        assign start_flat[ingress][vc][cls]  = cand_start[ingress][vc][cls];
       end
     end
   end
 
   // BACKLOG
-  // What is ahead of a new grant on the link: the dwords that cps_tx holds, the framing of every
-  // TLP accepted and not yet ended at the pins, and the grant in flight and accepted ones that
-  // backlog_dw does not count yet at their beats. A grant counts from the cycle after it is made,
-  // so the next decision sees it, and a declined one is dropped in the cycle of its answer.
+  // What cps_tx holds: the dwords of accepted TLPs, the framing of every TLP accepted and not yet
+  // ended at the pins, and accepted ones that backlog_dw does not count yet at their beats.
   logic                       accepted;
   logic [BACKLOG_BYTES_W-1:0] grant_bytes;
   logic [ PENDING_TLPS_W-1:0] pending_tlps_q;
   logic [BACKLOG_BYTES_W-1:0] lag_sum;
   logic                       lag_empty;
   logic [BACKLOG_BYTES_W+1:0] backlog_sum;
-  logic [BACKLOG_BYTES_W-1:0] backlog_bytes;
 
   assign accepted = gnt.gnt_valid && gnt.gnt_acc;
   assign grant_bytes = BACKLOG_BYTES_W'(gnt.gnt_beats) * BACKLOG_BYTES_W'(BEAT_BYTES);
@@ -121,32 +121,41 @@ module cps_tas_egress
 
   assign backlog_sum = (BACKLOG_BYTES_W + 2)'({backlog_dw, 2'b00})
       + (BACKLOG_BYTES_W + 2)'(pending_tlps_q) * (BACKLOG_BYTES_W + 2)'(TLP_OVERHEAD_BYTES)
-      + (BACKLOG_BYTES_W + 2)'(lag_sum)
-      + (gnt.gnt_valid ? (BACKLOG_BYTES_W + 2)'(grant_bytes) + (BACKLOG_BYTES_W + 2)'(TLP_OVERHEAD_BYTES) : '0);
-  assign backlog_bytes = (|backlog_sum[BACKLOG_BYTES_W+1:BACKLOG_BYTES_W]) ? '1 : backlog_sum[BACKLOG_BYTES_W-1:0];
+      + (BACKLOG_BYTES_W + 2)'(lag_sum);
+
+  // GRANT IN FLIGHT
+  // The guard takes the grant in flight apart from the registered bound below, as its link time
+  // and the earliest start on its stream that the arbiter registered with it.
+  logic [NEED_W-1:0] flight_bytes;
+  logic [NEED_W-1:0] flight_start;
+  logic [NEED_W-1:0] winner_start;  // registered with the grant
+
+  assign flight_bytes = gnt.gnt_valid ? NEED_W'(grant_bytes) + NEED_W'(TLP_OVERHEAD_BYTES) : '0;
+  assign flight_start = gnt.gnt_valid ? winner_start : '0;
 
   // LINK-FREE BOUND
-  // A TLP ahead may start late, because its stream was busy or its tail was not stored. Each grant
-  // therefore also adds the bound of its own end, taken from what the guard saw ahead of it, to a
-  // bound of when the egress link is free. The bound is kept in bytes of link time from the guard
-  // time and shrinks by what the link moves in a cycle. A grant counts from the cycle after it is
-  // made and only enters the committed bound once it is accepted.
+  // A TLP ahead may start late, because its stream was busy or its tail was not stored. Each
+  // accepted grant therefore adds the bound of its own end, the later of the egress bound and its
+  // stream's start plus its link time, to a bound of when the egress link is free. The bound is
+  // kept in bytes of link time from the guard time with fraction bits and shrinks by what the
+  // link moves in a cycle.
+  //
+  // The guard reads the registered egress bound, which covers every grant accepted up to the
+  // cycle before. cps_tx counts an accept from the next cycle on and never by more than the
+  // grant's beats, so the backlog of this cycle plus the grant accepted now bounds the next
+  // cycle's backlog without waiting for it.
   localparam int FREE_W = NEED_W + AHEAD_FRAC + 1;
 
-  logic [FREE_W-1:0] drain_q;  // link bytes a cycle, with fraction bits
-  logic [NEED_W-1:0] ahead_bytes[NUM_EGRESS][NUM_VC];
-  logic [NEED_W-1:0] window_bytes;
-  logic grant_stored;
-  logic [FREE_W-1:0] grant_end;
-  logic [FREE_W-1:0] grant_end_now;
-  logic [FREE_W-1:0] free_q;  // committed bound, accepted TLPs only
-  logic [FREE_W-1:0] free_now;
-  logic [FREE_W-1:0] free_next;
-  logic [FREE_W-1:0] backlog_scaled;
-  logic [FREE_W-1:0] ahead_scaled;
-  logic [FREE_W:0] ahead_rounded;  // up to whole bytes
-  logic unused_fraction;
-  logic [BACKLOG_BYTES_W-1:0] egress_ahead;
+  logic [         FREE_W-1:0] drain_q;  // link bytes a cycle, with fraction bits
+  logic [         FREE_W-1:0] free_q;  // accepted TLPs only
+  logic [         FREE_W-1:0] free_drained;
+  logic [         FREE_W-1:0] grant_end;
+  logic [         FREE_W-1:0] grant_end_drained;
+  logic [         NEED_W+1:0] free_rounded;  // up to whole bytes
+  logic [BACKLOG_BYTES_W+1:0] backlog_next;
+  logic [         NEED_W+1:0] ahead_next;
+  logic [BACKLOG_BYTES_W-1:0] ahead_q;  // egress bound read by the guard
+  logic [         NEED_W-1:0] flight_after;
 
   // 1.875 ns a cycle is 15/8 of the rate, rounded down so that the bound drains no faster than the
   // link. It is registered, so a rate write applies a cycle later, and the bound does not drain in
@@ -159,69 +168,44 @@ module cps_tas_egress
     end
   end
 
-  // Indexed by the grant's source, so padded to every value it can take
-  localparam int SOURCES = 2 ** PORT_W;
-  localparam int CLASSES = 2 ** $bits(cls_e);
-
-  logic [SOURCES-1:0][NUM_VC-1:0][CLASSES-1:0] stored_by_source;
-  logic [SOURCES-1:0][NUM_VC-1:0][ NEED_W-1:0] ahead_by_source_q;
-
-  for (genvar source = 0; source < SOURCES; source++) begin : g_source
-    for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
-      for (genvar cls = 0; cls < CLASSES; cls++) begin : g_cls
-        if (source < NUM_EGRESS && cls < NUM_CLS) begin : g_queue
-          assign stored_by_source[source][vc][cls] = cand_stored[source][vc][cls];
-        end else begin : g_none
-          assign stored_by_source[source][vc][cls] = 1'b1;
-        end
-      end
-
-      if (source < NUM_EGRESS) begin : g_ahead
-        always_ff @(posedge clk) begin
-          ahead_by_source_q[source][vc] <= ahead_bytes[source][vc];
-        end
-      end else begin : g_none
-        assign ahead_by_source_q[source][vc] = '0;
-      end
-    end
-  end
-
   function automatic logic [FREE_W-1:0] less_drain(input logic [FREE_W-1:0] bound, input logic [FREE_W-1:0] step);
     return (bound > step) ? bound - step : '0;
   endfunction
 
-  assign grant_stored = stored_by_source[gnt.gnt_src][gnt.gnt_vc][gnt.gnt_cls];
-
-  // End of the grant in flight: after what was ahead of it, or within the window when its tail was
-  // not stored, one cycle later than when it was decided
-  always_comb begin
-    logic [FREE_W-1:0] after_ahead;
-    logic [FREE_W-1:0] in_window;
-    after_ahead = FREE_W'({ahead_by_source_q[gnt.gnt_src][gnt.gnt_vc], AHEAD_FRAC'(0)})
-        + FREE_W'({grant_bytes + BACKLOG_BYTES_W'(TLP_OVERHEAD_BYTES), AHEAD_FRAC'(0)});
-    in_window = grant_stored ? '0 : FREE_W'({window_bytes, AHEAD_FRAC'(0)});
-    grant_end = (after_ahead > in_window) ? after_ahead : in_window;
-  end
-
-  assign grant_end_now = less_drain(grant_end, drain_q);
-  assign free_now = (gnt.gnt_valid && grant_end_now > free_q) ? grant_end_now : free_q;
-  assign free_next = less_drain((accepted && grant_end_now > free_q) ? grant_end_now : free_q, drain_q);
+  assign flight_after = (NEED_W'(ahead_q) > flight_start) ? NEED_W'(ahead_q) : flight_start;
+  assign grant_end = FREE_W'({(NEED_W + 1)'(flight_after) + (NEED_W + 1)'(flight_bytes), AHEAD_FRAC'(0)});
+  assign free_drained = less_drain(free_q, drain_q);
+  assign grant_end_drained = less_drain(grant_end, drain_q);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       free_q <= '0;
     end else begin
-      free_q <= free_next;
+      free_q <= (accepted && grant_end_drained > free_drained) ? grant_end_drained : free_drained;
     end
   end
 
-  // The guard takes the later of this bound and the backlog that cps_tx reports
-  assign backlog_scaled = FREE_W'({backlog_bytes, AHEAD_FRAC'(0)});
-  assign ahead_scaled = (free_now > backlog_scaled) ? free_now : backlog_scaled;
-  assign ahead_rounded = (FREE_W + 1)'(ahead_scaled) + (FREE_W + 1)'({AHEAD_FRAC{1'b1}});
-  assign unused_fraction = ^ahead_rounded[AHEAD_FRAC-1:0];
-  assign egress_ahead = (|ahead_rounded[FREE_W:BACKLOG_BYTES_W+AHEAD_FRAC]) ? '1
-                                                                           : ahead_rounded[BACKLOG_BYTES_W+AHEAD_FRAC-1:AHEAD_FRAC];
+  // The egress bound takes the undrained end of an accepted grant, which is whole bytes
+  assign free_rounded = (NEED_W + 2)'(((FREE_W + 1)'(free_drained) + (FREE_W + 1)'({AHEAD_FRAC{1'b1}})) >> AHEAD_FRAC);
+  assign backlog_next = backlog_sum + (accepted ? (BACKLOG_BYTES_W + 2)'(flight_bytes) : '0);
+
+  always_comb begin
+    ahead_next = (NEED_W + 2)'(backlog_next);
+    if (free_rounded > ahead_next) begin
+      ahead_next = free_rounded;
+    end
+    if (accepted && (NEED_W + 2)'(grant_end[FREE_W-1:AHEAD_FRAC]) > ahead_next) begin
+      ahead_next = (NEED_W + 2)'(grant_end[FREE_W-1:AHEAD_FRAC]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ahead_q <= '0;
+    end else begin
+      ahead_q <= (|ahead_next[NEED_W+1:BACKLOG_BYTES_W]) ? '1 : ahead_next[BACKLOG_BYTES_W-1:0];
+    end
+  end
 
   // TIME-AWARE PART
   prot_slot_t              slot       [2];
@@ -246,14 +230,15 @@ module cps_tas_egress
       .table_rdata (report.rdata),
       .ahead       (ahead),
       .ingress_slot(ingress_slot),
-      .egress_ahead(egress_ahead),
+      .egress_ahead(ahead_q),
+      .flight_bytes(flight_bytes),
+      .flight_start(flight_start),
       .stream_late (stream_late),
-      .ahead_bytes (ahead_bytes),
-      .window_bytes(window_bytes),
       .cand_tc     (cand_tc),
       .cand_beats  (cand_beats),
       .cand_stored (cand_stored),
       .stream_busy (stream_busy),
+      .cand_start  (cand_start),
       .gate        (gate),
       .slot        (slot),
       .horizon_ns  (horizon_ns)
@@ -292,17 +277,21 @@ module cps_tas_egress
 
   // GRANT ARBITER
   cps_tas #(
-      .EGRESS  (EGRESS),
-      .WEIGHT_W(WEIGHT_W)
+      .EGRESS      (EGRESS),
+      .WEIGHT_W    (WEIGHT_W),
+      .START_W     (NEED_W),
+      .CHARGE_DELAY(1)
   ) u_tas (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .cand     (cand),
-      .crd      (crd),
-      .route    (route),
-      .gnt      (gnt),
-      .cand_open(cand_open),
-      .weight   (cfg.weight)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .cand      (cand),
+      .crd       (crd),
+      .route     (route),
+      .gnt       (gnt),
+      .cand_open (cand_open),
+      .weight    (cfg.weight),
+      .cand_start(start_flat),
+      .gnt_start (winner_start)
   );
 
 endmodule

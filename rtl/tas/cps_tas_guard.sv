@@ -29,23 +29,23 @@ module cps_tas_guard
     input  ingress_slot_t ingress_slot[NUM_PORTS],
 
     // WHAT IS AHEAD, in bytes of link time from the guard time, this cycle
-    input  logic [BACKLOG_BYTES_W-1:0] egress_ahead,                      // until the egress link is free
-    input  logic                       stream_late [NUM_EGRESS][NUM_VC],  // a TLP not stored at its grant
-    output logic [         NEED_W-1:0] ahead_bytes [NUM_EGRESS][NUM_VC],
-    output logic [         NEED_W-1:0] window_bytes,                      // GUARD_WINDOW at the link rate
+    input logic [BACKLOG_BYTES_W-1:0] egress_ahead,                      // until the link is free, grant in flight aside
+    input logic [         NEED_W-1:0] flight_bytes,                      // link time of the grant in flight, or 0
+    input logic [         NEED_W-1:0] flight_start,                      // earliest start of the grant in flight
+    input logic                       stream_late [NUM_EGRESS][NUM_VC],  // a TLP not stored at its grant
 
     // CANDIDATES
     input  logic [        2:0] cand_tc    [NUM_EGRESS][NUM_VC][NUM_CLS],
     input  logic [BEATS_W-1:0] cand_beats [NUM_EGRESS][NUM_VC][NUM_CLS],
     input  logic               cand_stored[NUM_EGRESS][NUM_VC][NUM_CLS],
     input  logic [ BUSY_W-1:0] stream_busy[NUM_EGRESS][NUM_VC],           // cycles until the stream is free
+    output logic [ NEED_W-1:0] cand_start [NUM_EGRESS][NUM_VC][NUM_CLS],  // earliest start on its stream
     output logic               gate       [NUM_EGRESS][NUM_VC][NUM_CLS]
 );
 
   localparam int HALF_W = TIME_W / 2;
   localparam int PRODUCT_W = REM_W + RATE_W;
   localparam int BYTES_W = PRODUCT_W - RATE_FRAC;
-  localparam int BUSY_BYTES_W = BUSY_W + $clog2(BEAT_BYTES);
 
   // STAGE 1: GUARD TIME
   // The guard time is an upper bound of the first beat's time at the pins, and at most 1.5 ns
@@ -340,51 +340,90 @@ module cps_tas_guard
     end
   end
 
-  assign window_bytes = window_bytes_q;
+  // LIMITS LESS WHAT IS AHEAD ON THE EGRESS
+  // The grant in flight ends after the egress's own bound or after its stream's start, whichever
+  // is later, so each limit is taken less both and the candidate is compared with its own bytes
+  // plus the flight's. A negative difference admits nothing.
+  localparam int SIGNED_W = NEED_W + 2;
 
-  // BYTES AHEAD OF EACH INGRESS STREAM'S NEXT TLP
-  // A TLP starts once the egress link is free and its stream has sent what it accepted. A busy
-  // cycle counts as a whole beat, which is never less than the link moves in a cycle. A stream
-  // that holds a TLP not stored at its grant may need the whole window for it.
+  function automatic logic [SIGNED_W-1:0] less(input logic [NEED_W-1:0] bytes, input logic [NEED_W-1:0] taken);
+    return SIGNED_W'(bytes) - SIGNED_W'(taken);
+  endfunction
+
+  function automatic logic fits_in(input logic [NEED_W:0] bytes, input logic [SIGNED_W-1:0] room);
+    return !room[SIGNED_W-1] && SIGNED_W'(bytes) <= room;
+  endfunction
+
+  logic [SIGNED_W-1:0] room_base  [2];
+  logic [SIGNED_W-1:0] room_flight[2];
+  logic [SIGNED_W-1:0] cur_base;
+  logic [SIGNED_W-1:0] cur_flight;
+
   always_comb begin
-    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
-      for (int vc = 0; vc < NUM_VC; vc++) begin
-        logic [BUSY_BYTES_W-1:0] busy_bytes;
-        logic [      NEED_W-1:0] stream_bytes;
-        busy_bytes = BUSY_BYTES_W'(stream_busy[ingress][vc]) * BUSY_BYTES_W'(BEAT_BYTES);
-        stream_bytes = (stream_late[ingress][vc] && window_bytes_q > NEED_W'(busy_bytes)) ? window_bytes_q
-                                                                                          : NEED_W'(busy_bytes);
-        ahead_bytes[ingress][vc] = (stream_bytes > NEED_W'(egress_ahead)) ? stream_bytes : NEED_W'(egress_ahead);
-      end
+    for (int index = 0; index < 2; index++) begin
+      room_base[index]   = less(s5_allow_q[index], NEED_W'(egress_ahead));
+      room_flight[index] = less(s5_allow_q[index], flight_start);
     end
+    cur_base   = less(s5_cur_left_q, NEED_W'(egress_ahead));
+    cur_flight = less(s5_cur_left_q, flight_start);
   end
 
+  // STREAM TERMS
+  // A busy cycle counts as a whole beat, which is never less than the link moves in a cycle. A
+  // stream that holds a TLP not stored at its grant may need the whole window for it.
+  logic [NEED_W-1:0] busy_bytes[NUM_EGRESS][NUM_VC];
+
+  for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_busy
+    for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
+      assign busy_bytes[ingress][vc] = NEED_W'(stream_busy[ingress][vc]) * NEED_W'(BEAT_BYTES);
+    end
+  end
   // GATES, from the candidates of this cycle
   for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_ingress
     for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
       for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
-        logic named_pair;
-        logic admit_cur;
-        logic admit_next;
-        logic limit_index;
-        logic [NEED_W:0] need;
-        logic fits;
-        logic slot_ok;
-        logic cross_ok;
+        logic              named_pair;
+        logic              admit_cur;
+        logic              admit_next;
+        logic              limit_index;
+        logic              late;
+        logic [NEED_W:0]   own_bytes;
+        logic [NEED_W:0]   with_flight;
+        logic [NEED_W+1:0] with_stream;
+        logic [NEED_W+1:0] with_window;
+        logic              stream_fits;
+        logic              egress_fits;
+        logic              fits;
+        logic              slot_ok;
+        logic              cross_ok;
+
+        assign late = stream_late[ingress][vc];
+        assign own_bytes = (NEED_W + 1)'(cand_beats[ingress][vc][cls]) * (NEED_W + 1)'(BEAT_BYTES);
+        assign with_flight = own_bytes + (NEED_W + 1)'(flight_bytes);
+        assign with_stream = (NEED_W + 2)'(own_bytes) + (NEED_W + 2)'(busy_bytes[ingress][vc]);
+        assign with_window = (NEED_W + 2)'(own_bytes) + (NEED_W + 2)'(window_bytes_q);
+
+        // Start on its own stream, for the bound of the grant in flight once it wins
+        assign cand_start[ingress][vc][cls] = ((late || !cand_stored[ingress][vc][cls])
+            && window_bytes_q > busy_bytes[ingress][vc]) ? window_bytes_q : busy_bytes[ingress][vc];
 
         if (ingress < NUM_PORTS) begin : g_port
           logic [2:0] tc;
           logic       link_vc1;
+          logic       cur_fits;
 
           assign tc = cand_tc[ingress][vc][cls];
           assign link_vc1 = vc == 1 && vc1_en;
           assign named_pair = link_vc1 && named[ingress*NUM_TC+int'(tc)];
-          // An admitted TLP that could not reach the link before the slot ends waits for its next
-          // slot, so VC1 departs inside its slots even behind a backlog
-          assign admit_cur = link_vc1 && s5_cur_ingress_q[ingress] && s5_cur_tc_q[tc]
-              && ahead_bytes[ingress][vc] < s5_cur_left_q;
           assign admit_next = link_vc1 && s5_next_q && s5_next_ingress_q[ingress] && s5_next_tc_q[tc];
           assign cross_ok = !link_vc1 || s5_cross_ok_q[ingress];
+
+          // An admitted TLP that could not reach the link before the slot ends waits for its next
+          // slot, so VC1 departs inside its slots even behind a backlog
+          assign cur_fits = busy_bytes[ingress][vc] < s5_cur_left_q && (!late || window_bytes_q < s5_cur_left_q)
+              && fits_in((NEED_W + 1)'(flight_bytes) + (NEED_W + 1)'(1), cur_base)
+              && fits_in((NEED_W + 1)'(flight_bytes) + (NEED_W + 1)'(1), cur_flight);
+          assign admit_cur = link_vc1 && s5_cur_ingress_q[ingress] && s5_cur_tc_q[tc] && cur_fits;
         end else begin : g_local
           assign named_pair = 1'b0;
           assign admit_cur  = 1'b0;
@@ -393,10 +432,11 @@ module cps_tas_guard
         end
 
         assign limit_index = admit_next;
-        assign need = (NEED_W + 1)'(cand_beats[ingress][vc][cls]) * (NEED_W + 1)'(BEAT_BYTES)
-            + (NEED_W + 1)'(ahead_bytes[ingress][vc]);
-        assign fits = need <= (NEED_W + 1)'(s5_allow_q[limit_index])
-            && (cand_stored[ingress][vc][cls] || s5_window_ok_q[limit_index]);
+        assign stream_fits = with_stream <= (NEED_W + 2)'(s5_allow_q[limit_index])
+            && (!late || with_window <= (NEED_W + 2)'(s5_allow_q[limit_index]));
+        assign egress_fits = fits_in(with_flight, room_base[limit_index])
+            && fits_in(with_flight, room_flight[limit_index]);
+        assign fits = stream_fits && egress_fits && (cand_stored[ingress][vc][cls] || s5_window_ok_q[limit_index]);
         assign slot_ok = s5_cur_q ? admit_cur : !named_pair;
         assign gate[ingress][vc][cls] = !enable || (slot_ok && fits && cross_ok);
       end

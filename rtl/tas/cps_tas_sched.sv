@@ -31,13 +31,14 @@ module cps_tas_sched
 
     // EGRESS LINK AND CANDIDATES
     input  logic [BACKLOG_BYTES_W-1:0] egress_ahead,
+    input  logic [         NEED_W-1:0] flight_bytes,
+    input  logic [         NEED_W-1:0] flight_start,
     input  logic                       stream_late [NUM_EGRESS][NUM_VC],
-    output logic [         NEED_W-1:0] ahead_bytes [NUM_EGRESS][NUM_VC],
-    output logic [         NEED_W-1:0] window_bytes,
     input  logic [                2:0] cand_tc     [NUM_EGRESS][NUM_VC][NUM_CLS],
     input  logic [        BEATS_W-1:0] cand_beats  [NUM_EGRESS][NUM_VC][NUM_CLS],
     input  logic                       cand_stored [NUM_EGRESS][NUM_VC][NUM_CLS],
     input  logic [         BUSY_W-1:0] stream_busy [NUM_EGRESS][NUM_VC],
+    output logic [         NEED_W-1:0] cand_start  [NUM_EGRESS][NUM_VC][NUM_CLS],
     output logic                       gate        [NUM_EGRESS][NUM_VC][NUM_CLS],
 
     // LOOK-AHEAD FOR POWER MANAGEMENT
@@ -124,13 +125,14 @@ module cps_tas_sched
       .ahead       (ahead),
       .ingress_slot(ingress_slot),
       .egress_ahead(egress_ahead),
+      .flight_bytes(flight_bytes),
+      .flight_start(flight_start),
       .stream_late (stream_late),
-      .ahead_bytes (ahead_bytes),
-      .window_bytes(window_bytes),
       .cand_tc     (cand_tc),
       .cand_beats  (cand_beats),
       .cand_stored (cand_stored),
       .stream_busy (stream_busy),
+      .cand_start  (cand_start),
       .gate        (gate)
   );
 

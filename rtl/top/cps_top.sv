@@ -315,6 +315,10 @@ module cps_top
   logic [NUM_EGRESS-1:0][NUM_VC-1:0] stream_take;
   logic [NUM_EGRESS-1:0][NUM_VC-1:0] stream_take_eop;
   logic [2**PORT_W-1:0][BEATS_W-1:0] grant_beats;  // padded for any acc_egress
+  logic [NUM_EGRESS-1:0] granted;
+  logic [NUM_EGRESS-1:0][PORT_W-1:0] granted_src;
+  logic [NUM_EGRESS-1:0] granted_vc;
+  logic [NUM_EGRESS-1:0] granted_stored;
   logic [NUM_PORTS-1:0] tx_tlp_end;
 
   assign tx_tlp_end = tx_valid & tx_ready & tx_eop;
@@ -326,6 +330,10 @@ module cps_top
       assign egress_matched_beats[egr] = grant[egr].gnt_beats;
       assign egress_moved[egr] = egress[egr].valid && egress[egr].ready;
       assign egress_moved_eop[egr] = egress[egr].beat.eop;
+      assign granted[egr] = grant[egr].gnt_valid;
+      assign granted_src[egr] = grant[egr].gnt_src;
+      assign granted_vc[egr] = grant[egr].gnt_vc;
+      assign granted_stored[egr] = grant[egr].gnt_stored;
     end else begin : g_none
       assign grant_beats[egr] = '0;
     end
@@ -355,6 +363,11 @@ module cps_top
       .take        (stream_take),
       .take_eop    (stream_take_eop),
       .accept_egress(stream_accept_egress),
+      .granted     (granted),
+      .granted_src (granted_src),
+      .granted_vc  (granted_vc),
+      .granted_beats(egress_matched_beats),
+      .granted_stored(granted_stored),
       .matched     (egress_matched),
       .matched_beats(egress_matched_beats),
       .moved       (egress_moved),
@@ -399,7 +412,8 @@ module cps_top
       .route    (route),
       .gnt      (grant[LOCAL_PORT]),
       .cand_open('1),
-      .weight   ({NUM_EGRESS{cps_tas_pkg::WEIGHT_W'(1)}})
+      .weight   ({NUM_EGRESS{cps_tas_pkg::WEIGHT_W'(1)}}),
+      .gnt_start()
   );
 
   // CROSSBAR

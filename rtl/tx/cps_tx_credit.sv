@@ -66,6 +66,14 @@ module cps_tx_credit
   logic                                                acc_link_vc;
   logic                                                give_back;
 
+  // CHARGE REGISTER
+  // The accept is charged to the counters a cycle after it, so the report shows it two cycles
+  // after the accept. The schedulers reserve the credits of an accept until then.
+  logic                                                charge_q;
+  logic                                                charge_vc_q;
+  cls_e                                                charge_cls_q;
+  logic [      DCRD_W-1:0]                             charge_dcrd_q;
+
   // ACCEPTED TLPS NOT YET AT THE EGRESS INTERFACE'S END
   logic [     COUNT_W-1:0]                             pending_count;
   logic [     INDEX_W-1:0]                             pending_head;
@@ -105,6 +113,22 @@ module cps_tx_credit
   assign acc_link_vc = acc_vc & vc1_en;
   assign charge = acc_valid && charge_en && link_up;
   assign give_back = give_valid && link_up;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_q <= 1'b0;
+    end else begin
+      charge_q <= charge;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (charge) begin
+      charge_vc_q   <= acc_link_vc;
+      charge_cls_q  <= acc_cls;
+      charge_dcrd_q <= acc_dcrd;
+    end
+  end
 
   // PENDING RECORDS
   assign pending_none = pending_count == '0;
@@ -150,9 +174,9 @@ module cps_tx_credit
       for (int cls = 0; cls < NUM_CLS; cls++) begin
         hdr_used_next[vc][cls]  = hdr_used[vc][cls];
         data_used_next[vc][cls] = data_used[vc][cls];
-        if (charge && acc_link_vc == 1'(vc) && acc_cls == cls_e'(cls)) begin
+        if (charge_q && charge_vc_q == 1'(vc) && charge_cls_q == cls_e'(cls)) begin
           hdr_used_next[vc][cls]  = hdr_used_next[vc][cls] + FC_HDR_W'(1);
-          data_used_next[vc][cls] = data_used_next[vc][cls] + FC_DATA_W'(acc_dcrd);
+          data_used_next[vc][cls] = data_used_next[vc][cls] + FC_DATA_W'(charge_dcrd_q);
         end
         if (give_back && give_vc == 1'(vc) && give_cls == cls_e'(cls)) begin
           hdr_used_next[vc][cls]  = hdr_used_next[vc][cls] - FC_HDR_W'(1);
@@ -177,7 +201,7 @@ module cps_tx_credit
   end
 
   // CREDIT REPORT PER STORE VC
-  // Computed from the next counter values, so an accept shows from the next cycle on.
+  // Computed from the next counter values, so an accept shows from the second cycle after it on.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       crd.hdr_avail  <= '0;

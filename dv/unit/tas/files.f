@@ -19,10 +19,13 @@ rtl/tas/cps_tas_sched.sv
 rtl/tas/cps_tas.sv
 rtl/tas/cps_tas_common.sv
 rtl/tas/cps_tas_egress.sv
+rtl/tx/cps_tx_credit.sv
 rtl/tas/cps_tas_sched_checker.sv
 rtl/tas/cps_tas_sched_bind.sv
 rtl/tas/cps_tas_checker.sv
+rtl/tas/cps_tas_egress_checker.sv
 rtl/tas/cps_tas_bind.sv
+rtl/tas/cps_tas_egress_bind.sv
 rtl/tas/cps_tas_common_checker.sv
 rtl/tas/cps_tas_common_bind.sv
 dv/unit/tas/tb_egress.sv

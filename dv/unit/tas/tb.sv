@@ -105,8 +105,9 @@ module tb;
   logic          [         BUSY_W-1:0]               stream_busy [NUM_EGRESS] [    NUM_VC];
   logic          [BACKLOG_BYTES_W-1:0]               backlog     [ NUM_PORTS];
   logic                                              late_ahead  [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC];
-  logic          [         NEED_W-1:0]               ahead_seen  [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC];
-  logic          [         NEED_W-1:0]               window_bytes[ NUM_PORTS];
+  logic          [         NEED_W-1:0]               flight_bytes[ NUM_PORTS];
+  logic          [         NEED_W-1:0]               flight_start[ NUM_PORTS];
+  logic          [         NEED_W-1:0]               cand_start  [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC] [NUM_CLS];
   logic                                              gate        [ NUM_PORTS] [NUM_EGRESS] [ NUM_VC] [NUM_CLS];
   prot_slot_t                                        slot        [ NUM_PORTS] [         2];
   logic          [         TIME_W-1:0]               horizon_ns  [ NUM_PORTS];
@@ -182,13 +183,14 @@ module tb;
         .ahead       (ahead[egress]),
         .ingress_slot(ingress_slot),
         .egress_ahead(backlog[egress]),
+        .flight_bytes(flight_bytes[egress]),
+        .flight_start(flight_start[egress]),
         .stream_late (late_ahead[egress]),
-        .ahead_bytes (ahead_seen[egress]),
-        .window_bytes(window_bytes[egress]),
         .cand_tc     (cand_tc),
         .cand_beats  (cand_beats),
         .cand_stored (cand_stored),
         .stream_busy (stream_busy),
+        .cand_start  (cand_start[egress]),
         .gate        (gate[egress]),
         .slot        (slot[egress]),
         .horizon_ns  (horizon_ns[egress])
@@ -197,6 +199,8 @@ module tb;
 
   // EGRESS SCHEDULER WITH ITS ARBITER, run alongside
   tb_egress u_egress ();
+  tb_egress #(.MODE(1)) u_burst ();
+  tb_egress #(.MODE(2)) u_credit ();
 
   // HISTORY, indexed by cycle
   u64                                  hist_ptp         [HIST];
@@ -209,6 +213,8 @@ module tb;
   logic          [      NUM_PORTS-1:0] hist_enable      [HIST];
   logic          [         BUSY_W-1:0] hist_busy        [HIST] [NUM_EGRESS] [    NUM_VC];
   logic          [BACKLOG_BYTES_W-1:0] hist_backlog     [HIST] [ NUM_PORTS];
+  logic          [         NEED_W-1:0] hist_flight_bytes[HIST] [ NUM_PORTS];
+  logic          [         NEED_W-1:0] hist_flight_start[HIST] [ NUM_PORTS];
   logic                                hist_late        [HIST] [ NUM_PORTS] [NUM_EGRESS] [NUM_VC];
   ingress_slot_t                       hist_ingress_slot[HIST] [ NUM_PORTS];
   ahead_t                              hist_ahead       [HIST] [ NUM_PORTS];
@@ -660,7 +666,7 @@ module tb;
     cur_left = (rem_of(current[1] ? seen[1].end_ns : seen[0].end_ns, base) * u64'(hist_rate[at(2)][egress])) >> 8;
     if (cur_left > 32767) cur_left = 32767;
     // A stream holding a TLP that was not stored at its grant may need the whole window
-    late_window = (u64'(hist_window[at(1)][egress]) * u64'(hist_rate[at(1)][egress])) >> 8;
+    late_window = (u64'(hist_window[at(2)][egress]) * u64'(hist_rate[at(2)][egress])) >> 8;
     if (late_window > 32767) late_window = 32767;
     for (int index = 0; index < 2; index++) begin
       allow[index] = (limit[index] * u64'(hist_rate[at(2)][egress])) >> 8;
@@ -682,6 +688,8 @@ module tb;
           bit admit_next;
           int which;
           u64 ahead_bytes;
+          u64 egress_bytes;
+          u64 start_bytes;
           bit late;
           u64 need;
           bit fits;
@@ -700,7 +708,17 @@ module tb;
           late = hist_late[at(0)][egress][ingress][vc];
           ahead_bytes = u64'(hist_busy[at(0)][ingress][vc]) * BEAT_BYTES;
           if (late && ahead_bytes < late_window) ahead_bytes = late_window;
-          if (ahead_bytes < u64'(hist_backlog[at(0)][egress])) ahead_bytes = u64'(hist_backlog[at(0)][egress]);
+          // The grant in flight starts after the egress bound and after its own stream's start
+          egress_bytes = u64'(hist_backlog[at(0)][egress]);
+          if (egress_bytes < u64'(hist_flight_start[at(0)][egress])) egress_bytes = u64'(hist_flight_start[at(0)][egress]);
+          egress_bytes += u64'(hist_flight_bytes[at(0)][egress]);
+          if (ahead_bytes < egress_bytes) ahead_bytes = egress_bytes;
+          start_bytes = u64'(hist_busy[at(0)][ingress][vc]) * BEAT_BYTES;
+          if ((late || !stored) && start_bytes < late_window) start_bytes = late_window;
+          if (u64'(cand_start[egress][ingress][vc][cls]) != start_bytes) begin
+            fail($sformatf("egress %0d start of ingress %0d vc %0d cls %0d is %0d, expected %0d", egress, ingress, vc,
+                           cls, cand_start[egress][ingress][vc][cls], start_bytes));
+          end
           // An admitted TLP must also reach the link before the covering slot ends
           admit_cur = admit_cur && ahead_bytes < cur_left;
           cross_ok = 1'b1;
@@ -808,6 +826,8 @@ module tb;
     end
     hist_busy[slot_index] = stream_busy;
     hist_backlog[slot_index] = backlog;
+    hist_flight_bytes[slot_index] = flight_bytes;
+    hist_flight_start[slot_index] = flight_start;
     hist_late[slot_index] = late_ahead;
 
     if (!rst_n) begin
@@ -1131,6 +1151,13 @@ module tb;
         stream_busy[ingress][vc] <= ($urandom_range(3) == 0) ? BUSY_W'($urandom_range(40)) : '0;
         if (ingress < NUM_PORTS && vc == 0) begin
           backlog[ingress] <= ($urandom_range(2) == 0) ? '0 : BACKLOG_BYTES_W'($urandom_range(1200));
+          if ($urandom_range(2) == 0) begin
+            flight_bytes[ingress] <= '0;
+            flight_start[ingress] <= '0;
+          end else begin
+            flight_bytes[ingress] <= NEED_W'(BEAT_BYTES * (1 + $urandom_range(MAX_TLP_BEATS - 1)) + TLP_OVERHEAD_BYTES);
+            flight_start[ingress] <= ($urandom_range(1) == 0) ? '0 : NEED_W'($urandom_range(1500));
+          end
         end
         for (int egress = 0; egress < NUM_PORTS; egress++) begin
           late_ahead[egress][ingress][vc] <= $urandom_range(4) == 0;
@@ -1186,8 +1213,8 @@ module tb;
       wait_idle(egress);
     end
     wait_cycles(2000);
-    wait (u_egress.done);
-    errors += u_egress.errors;
+    wait (u_egress.done && u_burst.done && u_credit.done);
+    errors += u_egress.errors + u_burst.errors + u_credit.errors;
 
     $display("tb: %0d cycles, %0d reads, %0d swaps, %0d look-ahead checks, %0d gates (%0d open) checked", cycle,
              reads_checked, swaps_seen, lookahead_checks, gates_checked, gates_open);

@@ -1,7 +1,15 @@
 // Egress scheduler with its arbiter against a modelled crossbar and egress link, checked at the link.
-module tb_egress;
+module tb_egress
   import cps_pkg::*;
   import cps_tas_pkg::*;
+#(
+    parameter int MODE = 0
+);
+
+  // MODES
+  localparam int MIXED = 0;  // random traffic against a repeating slot
+  localparam int BURST = 1;  // four stored VC0 writes at a time to an idle egress before a slot
+  localparam int CREDIT = 2;  // a partner with credits for exactly one TLP, no schedule
 
   localparam int EGRESS = 1;
   localparam int NAMED_INGRESS = 2;
@@ -21,6 +29,8 @@ module tb_egress;
     longint first_read;  // cycle, -1 before
     longint last_read;   // cycle, -1 before
     bit     stored;      // tail stored at the grant; otherwise a beat arrives every other cycle
+    int     cls;
+    int     credits;     // data credits
     real    start_ns;
     real    end_ns;
     bit     placed;
@@ -82,6 +92,10 @@ module tb_egress;
   logic          [  NUM_EGRESS-1:0][ NUM_VC-1:0]              accept_stored;
   logic                                                       stream_late   [NUM_EGRESS] [NUM_VC];
   logic          [  NUM_EGRESS-1:0][ NUM_VC-1:0][ PORT_W-1:0] accept_egress;
+  logic          [  NUM_EGRESS-1:0]                           granted;
+  logic          [  NUM_EGRESS-1:0][ PORT_W-1:0]              granted_src;
+  logic          [  NUM_EGRESS-1:0]                           granted_vc;
+  logic          [  NUM_EGRESS-1:0]                           granted_stored;
   logic          [  NUM_EGRESS-1:0]                           matched;
   logic          [  NUM_EGRESS-1:0][BEATS_W-1:0]              matched_beats;
   logic          [  NUM_EGRESS-1:0]                           moved;
@@ -107,6 +121,11 @@ module tb_egress;
       .take         (take),
       .take_eop     (take_eop),
       .accept_egress(accept_egress),
+      .granted      (granted),
+      .granted_src  (granted_src),
+      .granted_vc   (granted_vc),
+      .granted_beats(matched_beats),
+      .granted_stored(granted_stored),
       .matched      (matched),
       .matched_beats(matched_beats),
       .moved        (moved),
@@ -139,8 +158,60 @@ module tb_egress;
       .gnt         (grant)
   );
 
-  assign credit.hdr_avail  = '1;
-  assign credit.data_avail = '1;
+  // LINK PARTNER CREDITS
+  // Counted by the egress unit's own credit block, which charges an accept a cycle after it. The
+  // partner returns a TLP's credits a while after it has left the link.
+  localparam int RETURN_DELAY = 30;
+
+  logic [NUM_VC-1:0][    FC_HDR_W-1:0] fc_ph;
+  logic [NUM_VC-1:0][   FC_DATA_W-1:0] fc_pd;
+  logic [NUM_VC-1:0][    FC_HDR_W-1:0] fc_nph;
+  logic [NUM_VC-1:0][   FC_DATA_W-1:0] fc_npd;
+  logic [NUM_VC-1:0][    FC_HDR_W-1:0] fc_cplh;
+  logic [NUM_VC-1:0][   FC_DATA_W-1:0] fc_cpld;
+  logic [NUM_VC-1:0][NUM_FC_TYPES-1:0] fc_inf;
+  logic                                partner_pending_none;
+  logic                                partner_head_charged;
+  logic                                partner_head_vc;
+  cls_e                                partner_head_cls;
+  logic [      DCRD_W-1:0]             partner_head_dcrd;
+  logic [     BEATS_W-1:0]             partner_head_beats;
+
+  if (MODE == CREDIT) begin : g_partner
+    cps_tx_credit u_partner (
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .link_up     (1'b1),
+        .vc1_en      (1'b1),
+        .acc_valid   (grant.gnt_valid && grant.gnt_acc),
+        .acc_vc      (grant.gnt_vc),
+        .acc_cls     (grant.gnt_cls),
+        .acc_dcrd    (grant.gnt_dcrd),
+        .acc_beats   (grant.gnt_beats),
+        .tlp_end     (link_end),
+        .pending_none(partner_pending_none),
+        .head_charged(partner_head_charged),
+        .head_vc     (partner_head_vc),
+        .head_cls    (partner_head_cls),
+        .head_dcrd   (partner_head_dcrd),
+        .head_beats  (partner_head_beats),
+        .give_valid  (1'b0),
+        .give_vc     (1'b0),
+        .give_cls    (CLS_P),
+        .give_dcrd   ('0),
+        .fc_ph       (fc_ph),
+        .fc_pd       (fc_pd),
+        .fc_nph      (fc_nph),
+        .fc_npd      (fc_npd),
+        .fc_cplh     (fc_cplh),
+        .fc_cpld     (fc_cpld),
+        .fc_inf      (fc_inf),
+        .crd         (credit)
+    );
+  end else begin : g_free
+    assign credit.hdr_avail  = '1;
+    assign credit.data_avail = '1;
+  end
   assign route.tc_vc1      = 8'hC0;
   assign route.tc_en       = '1;
   assign route.vc1_en      = '1;
@@ -166,7 +237,7 @@ module tb_egress;
             desc.cls                              = cls_e'(cls);
             desc.tc                               = 3'(head[ingress][vc][cls].tc);
             desc.beats                            = BEATS_W'(head[ingress][vc][cls].beats);
-            desc.data_credits                     = DCRD_W'(head[ingress][vc][cls].beats);
+            desc.data_credits                     = DCRD_W'(head[ingress][vc][cls].credits);
             cand[ingress].elig[egress][vc][cls]   = egress == EGRESS && head_valid[ingress][vc][cls];
             cand[ingress].desc[egress][vc][cls]   = desc;
             cand[ingress].stored[egress][vc][cls] = head[ingress][vc][cls].stored;
@@ -185,6 +256,7 @@ module tb_egress;
     tlp.last_read  = -1;
     tlp.stored     = $urandom_range(4) != 0;
     tlp.placed     = 1'b0;
+    tlp.credits    = tlp.beats;
     if (vc == 1) begin
       tlp.tc = (ingress == NAMED_INGRESS && $urandom_range(9) != 0) ? NAMED_TC : 7;
     end else begin
@@ -208,7 +280,7 @@ module tb_egress;
   logic stream_busy_model[NUM_EGRESS][NUM_VC];
   bit stream_wait[NUM_EGRESS][NUM_VC];  // the next beat of a cut-through TLP has not arrived
 
-  assign grant.gnt_acc   = accept_roll && !stream_full[grant.gnt_src][grant.gnt_vc];
+  assign grant.gnt_acc   = (accept_roll || MODE != MIXED) && !stream_full[grant.gnt_src][grant.gnt_vc];
   assign grant.may_grant = may_grant_q;
 
   assign accept_egress   = {NUM_EGRESS * NUM_VC{PORT_W'(EGRESS)}};
@@ -218,6 +290,14 @@ module tb_egress;
     matched_beats         = '0;
     moved                 = '0;
     moved_eop             = '0;
+    granted               = '0;
+    granted_src           = '0;
+    granted_vc            = '0;
+    granted_stored        = '0;
+    granted[EGRESS]       = grant.gnt_valid;
+    granted_src[EGRESS]   = grant.gnt_src;
+    granted_vc[EGRESS]    = grant.gnt_vc;
+    granted_stored[EGRESS] = grant.gnt_stored;
     matched[EGRESS]       = grant.gnt_valid && grant.gnt_acc;
     matched_beats[EGRESS] = grant.gnt_beats;
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
@@ -253,6 +333,43 @@ module tb_egress;
     end
   end
 
+  // PARTNER CREDIT COUNTS, cumulative
+  typedef struct {
+    longint due;
+    int     cls;
+    int     credits;
+  } credit_return_t;
+
+  credit_return_t returns[$];
+  int             hdr_limit [NUM_CLS];
+  int             data_limit[NUM_CLS];
+  int             hdr_used  [NUM_CLS];
+  int             data_used [NUM_CLS];
+  bit             hdr_open  [NUM_CLS];  // the class has an infinite header limit
+  bit             data_open [NUM_CLS];
+
+  always_comb begin
+    fc_ph   = '0;
+    fc_pd   = '0;
+    fc_nph  = '0;
+    fc_npd  = '0;
+    fc_cplh = '0;
+    fc_cpld = '0;
+    fc_inf  = '1;
+    fc_ph[0]   = FC_HDR_W'(hdr_limit[CLS_P]);
+    fc_pd[0]   = FC_DATA_W'(data_limit[CLS_P]);
+    fc_nph[0]  = FC_HDR_W'(hdr_limit[CLS_NP]);
+    fc_npd[0]  = FC_DATA_W'(data_limit[CLS_NP]);
+    fc_cplh[0] = FC_HDR_W'(hdr_limit[CLS_CPL]);
+    fc_cpld[0] = FC_DATA_W'(data_limit[CLS_CPL]);
+    fc_inf[0][FC_PH]   = hdr_open[CLS_P];
+    fc_inf[0][FC_PD]   = data_open[CLS_P];
+    fc_inf[0][FC_NPH]  = hdr_open[CLS_NP];
+    fc_inf[0][FC_NPD]  = data_open[CLS_NP];
+    fc_inf[0][FC_CPLH] = hdr_open[CLS_CPL];
+    fc_inf[0][FC_CPLD] = data_open[CLS_CPL];
+  end
+
   // EGRESS LINK, draining at exactly the programmed rate
   real    link_bytes_per_ns;
   longint ends_pending;
@@ -274,12 +391,20 @@ module tb_egress;
   longint active_cycle;
   int     prot_checks;
 
+  // Slot that the current burst is aimed at, and where its TLPs went
+  real burst_slot;
+  int  burst_before;
+  int  burst_after;
+  int  credit_sent;
+
   function automatic void check_placement(tlp_t tlp);
     bit  admitted;
     real first;
     admitted = tlp.vc == 1 && tlp.ingress == NAMED_INGRESS && tlp.tc == NAMED_TC;
     if (admitted) named_sent++;
     if (tlp.vc == 0) vc0_sent++;
+    if (MODE == BURST && tlp.end_ns <= burst_slot) burst_before++;
+    if (MODE == BURST && tlp.start_ns >= burst_slot + slot_length) burst_after++;
     if (!schedule_known || tlp.end_ns <= schedule_start) return;
     if (admitted) begin
       real position;
@@ -397,6 +522,16 @@ module tb_egress;
           fail("grant of a candidate that is not at the head");
         end else if (grant.gnt_acc) begin
           tlp.accepted = cycle;
+          if (MODE == CREDIT) begin
+            hdr_used[tlp.cls] += 1;
+            data_used[tlp.cls] += tlp.credits;
+            if ((!hdr_open[tlp.cls] && hdr_used[tlp.cls] > hdr_limit[tlp.cls])
+                || (!data_open[tlp.cls] && data_used[tlp.cls] > data_limit[tlp.cls])) begin
+              fail($sformatf("class %0d overruns the partner: %0d headers and %0d data credits used of %0d and %0d",
+                             tlp.cls, hdr_used[tlp.cls], data_used[tlp.cls], hdr_limit[tlp.cls], data_limit[tlp.cls]));
+            end
+            credit_sent++;
+          end
           stream_queue[src][vc].push_back(tlp);
           if (stream_queue[src][vc].size() == 1) stream_left[src][vc] = tlp.beats;
           egress_queue.push_back(tlp);
@@ -423,8 +558,20 @@ module tb_egress;
 
       // Link ends and the backlog for the next cycle, in dwords not yet on the link
       while (on_link.size() != 0 && on_link[0].end_ns <= now_real) begin
-        void'(on_link.pop_front());
+        tlp_t gone;
+        gone = on_link.pop_front();
         ends_pending++;
+        if (MODE == CREDIT) begin
+          returns.push_back('{cycle + RETURN_DELAY, gone.cls, gone.credits});
+        end
+      end
+
+      // Credits the partner returns, and its check of every TLP that arrives against them
+      while (returns.size() != 0 && returns[0].due <= cycle) begin
+        credit_return_t back;
+        back = returns.pop_front();
+        hdr_limit[back.cls] += 1;
+        data_limit[back.cls] += back.credits;
       end
       link_end <= ends_pending != 0;
       if (ends_pending != 0) ends_pending--;
@@ -436,7 +583,9 @@ module tb_egress;
         real left;
         left = (on_link[index].end_ns - ((on_link[index].start_ns > now_real) ? on_link[index].start_ns : now_real))
             * link_bytes_per_ns;
-        backlog_model += u64'($ceil(left / 4.0));
+        // The framing counts apart, once per TLP, as cps_tx counts it
+        backlog_model += (u64'($ceil(left / 4.0)) < u64'(on_link[index].beats * BEAT_DW)) ? u64'($ceil(left / 4.0))
+                                                                                          : u64'(on_link[index].beats * BEAT_DW);
       end
       backlog_dw  <= BACKLOG_DW_W'(backlog_model);
       // The crossbar egress holds four matched TLPs, one of them perhaps the grant in flight
@@ -446,7 +595,7 @@ module tb_egress;
       for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
         for (int vc = 0; vc < NUM_VC; vc++) begin
           for (int cls = 0; cls < NUM_CLS; cls++) begin
-            if (!head_valid[ingress][vc][cls] && (vc == 0 || ingress == NAMED_INGRESS || $urandom_range(
+            if (MODE == MIXED && !head_valid[ingress][vc][cls] && (vc == 0 || ingress == NAMED_INGRESS || $urandom_range(
                     1999
                 ) == 0)) begin
               head[ingress][vc][cls]       = new_tlp(ingress, vc);
@@ -488,50 +637,38 @@ module tb_egress;
 
   localparam int RATES[3] = '{int'(RATE_RESET), int'(RATE_RESET) / 2, int'(RATE_RESET) / 3};
 
-  initial begin
-    int lead;
-    int protected_ns;
-    int open_ns;
-    u64 write_ns;
-    if (!$value$plusargs("seed=%d", seed)) seed = 1;
-    if (!$value$plusargs("egress_cycles=%d", cycles)) cycles = 40000;
-    void'($urandom(seed));
-    errors = 0;
-    done   = 1'b0;
-    cycle  = 0;
-    ptp    = PTP_START;
-    table_cmd = '0;
-    schedule_known = 1'b0;
-    active_cycle   = -1;
+  // Offers one TLP at the head of a queue, between clock edges
+  task automatic offer(int ingress, int vc, int cls, int beats, int credits, bit stored);
+    tlp_t tlp;
+    tlp            = new_tlp(ingress, vc);
+    tlp.tc         = 0;
+    tlp.cls        = cls;
+    tlp.beats      = beats;
+    tlp.credits    = credits;
+    tlp.stored     = stored;
+    head[ingress][vc][cls] = tlp;
+    head_valid[ingress][vc][cls] = 1'b1;
+  endtask
+
+  function automatic bit egress_idle();
+    return egress_queue.size() == 0 && on_link.size() == 0 && backlog_dw == '0 && !grant.gnt_valid;
+  endfunction
+
+  function automatic bit heads_empty();
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
       for (int vc = 0; vc < NUM_VC; vc++) begin
-        stream_left[ingress][vc] = 0;
         for (int cls = 0; cls < NUM_CLS; cls++) begin
-          head_valid[ingress][vc][cls] = 1'b0;
+          if (head_valid[ingress][vc][cls]) return 1'b0;
         end
       end
     end
+    return 1'b1;
+  endfunction
 
-    cfg          = '0;
-    cfg.enable   = 1'b1;
-    cfg.rate     = RATE_W'(RATES[$urandom_range(2)]);
-    cfg.min_lead = 32'd1000;
-    cfg.min_slot = MIN_SLOT_RESET;
-    // The window covers a cut-through TLP of the most beats at a beat every other cycle, and the
-    // grant-to-pins pipeline
-    cfg.window   = REM_W'((2 * MAX_TLP_BEATS + PINS_AFTER_READ + 8) * CYCLE_PS / 1000 + 24);
-    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
-      cfg.weight[ingress] = WEIGHT_W'(1 + $urandom_range(3));
-    end
-    link_bytes_per_ns = real'(cfg.rate) / 256.0;
-
-    repeat (4) @(posedge clk);
-    rst_n <= 1'b1;
-    repeat (200) @(posedge clk);
-
-    // One protected slot and one open stretch, repeated
-    protected_ns = 100 + $urandom_range(300);
-    open_ns      = 200 + $urandom_range(600);
+  // One protected slot and one open stretch, repeated, committed at a lead
+  task automatic program_slot(int protected_ns, int open_ns);
+    int lead;
+    u64 write_ns;
     command(TOP_INDEX, 32'd0);
     command(TOP_WRITE, {16'(protected_ns), 8'(1 << NAMED_TC), 8'(1 << NAMED_INGRESS)});
     command(TOP_WRITE, {16'(open_ns), 16'h0000});
@@ -554,14 +691,149 @@ module tb_egress;
     if (report.status.start_ns != write_ns + u64'(lead)) begin
       fail($sformatf("start %0d, expected %0d", report.status.start_ns, write_ns + u64'(lead)));
     end
+  endtask
 
-    repeat (cycles) @(posedge clk);
-    if (!report.status.active) fail("the table never became active");
-    $display(
-        "tb_egress: rate %h, slot %0d ns every %0d ns, %0d named VC1 and %0d VC0 TLPs, %0d close to a slot, %0d declined",
-        cfg.rate, protected_ns, protected_ns + open_ns, named_sent, vc0_sent, close_calls, declines);
-    if (named_sent == 0 || vc0_sent == 0 || close_calls == 0 || declines == 0 || prot_checks == 0) begin
-      fail("the run did not exercise the guard band");
+  // Four stored VC0 writes of the most beats reach an idle egress at once, at stepped distances
+  // from the next protected slot. Every one must end before the slot or start after it.
+  task automatic run_bursts();
+    real link_ns;
+    int  bursts;
+    link_ns = real'(MAX_TLP_BEATS * BEAT_BYTES + TLP_OVERHEAD_BYTES) / link_bytes_per_ns;
+    program_slot(200, 2000 + int'(8.0 * link_ns));
+    wait (report.status.active);
+    bursts = 0;
+    for (real distance = 30.0; distance < 30.0 + 5.0 * link_ns; distance += link_ns / 4.0) begin
+      real next_slot;
+      while (!egress_idle()) @(posedge clk);
+      @(posedge clk);
+      next_slot = schedule_start + real'(longint'((real_ns(cycle) - schedule_start) / cycle_length) + 1) * cycle_length;
+      while (next_slot - real_ns(cycle) > distance + 2.0) @(posedge clk);
+      if (next_slot - real_ns(cycle) < distance - 2.0) continue;
+      burst_slot = next_slot;
+      @(negedge clk);
+      offer(0, 0, CLS_P, MAX_TLP_BEATS, MAX_TLP_BEATS, 1'b1);
+      offer(1, 0, CLS_P, MAX_TLP_BEATS, MAX_TLP_BEATS, 1'b1);
+      offer(3, 0, CLS_P, MAX_TLP_BEATS, MAX_TLP_BEATS, 1'b1);
+      offer(4 % NUM_EGRESS, 0, CLS_NP, MAX_TLP_BEATS, MAX_TLP_BEATS, 1'b1);
+      while (!heads_empty()) @(posedge clk);
+      bursts++;
+    end
+    while (!egress_idle()) @(posedge clk);
+    $display("tb_egress burst: %0d bursts of four writes, %0d ended before their slot and %0d started after it",
+             bursts, burst_before, burst_after);
+    if (bursts < 10 || burst_before == 0 || burst_after == 0) begin
+      fail("the bursts did not meet the guard band");
+    end
+  endtask
+
+  // A partner with one NPH credit, then with the data credits of exactly one maximum write. Every
+  // request must go, one at a time, and none may overrun the partner.
+  task automatic run_credits();
+    int     want;
+    longint deadline;
+    int     write_credits;
+    write_credits = ((MAX_TLP_BEATS - 1) * BEAT_DW + 3) / 4;
+
+    for (int pool = 0; pool < 2; pool++) begin
+      for (int cls = 0; cls < NUM_CLS; cls++) begin
+        hdr_open[cls]  = 1'b1;
+        data_open[cls] = 1'b1;
+      end
+      if (pool == 0) begin
+        hdr_open[CLS_NP]  = 1'b0;
+        hdr_limit[CLS_NP] = 1;
+      end else begin
+        data_open[CLS_P]  = 1'b0;
+        data_limit[CLS_P] = write_credits;
+      end
+      repeat (4) @(posedge clk);
+      want = credit_sent + 40;
+      deadline = cycle + 40 * (RETURN_DELAY + 4 * MAX_TLP_BEATS);
+      while (credit_sent < want && cycle < deadline) begin
+        @(negedge clk);
+        for (int ingress = 0; ingress < 3; ingress++) begin
+          if (pool == 0 && !head_valid[ingress][0][CLS_NP]) offer(ingress, 0, CLS_NP, 1, 0, 1'b1);
+          if (pool == 1 && !head_valid[ingress][0][CLS_P]) offer(ingress, 0, CLS_P, MAX_TLP_BEATS, write_credits, 1'b1);
+        end
+      end
+      if (credit_sent < want) begin
+        fail($sformatf("%s: %0d of 40 TLPs went before cycle %0d", (pool == 0) ? "one NPH credit"
+                       : "one write's data credits", 40 - (want - credit_sent), deadline));
+      end
+      // Let the offered heads go and the partner's credits come back
+      while (!heads_empty() || !egress_idle() || returns.size() != 0) @(posedge clk);
+      repeat (4) @(posedge clk);
+    end
+    $display("tb_egress credits: %0d TLPs against one NPH credit and one write's data credits", credit_sent);
+  endtask
+
+  initial begin
+    int protected_ns;
+    int open_ns;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("egress_cycles=%d", cycles)) cycles = 40000;
+    void'($urandom(seed + MODE));
+    errors = 0;
+    done   = 1'b0;
+    cycle  = 0;
+    ptp    = PTP_START;
+    table_cmd = '0;
+    schedule_known = 1'b0;
+    active_cycle   = -1;
+    burst_slot     = 0.0;
+    burst_before   = 0;
+    burst_after    = 0;
+    credit_sent    = 0;
+    for (int cls = 0; cls < NUM_CLS; cls++) begin
+      hdr_limit[cls]  = 0;
+      data_limit[cls] = 0;
+      hdr_used[cls]   = 0;
+      data_used[cls]  = 0;
+      hdr_open[cls]   = 1'b1;
+      data_open[cls]  = 1'b1;
+    end
+    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
+      for (int vc = 0; vc < NUM_VC; vc++) begin
+        stream_left[ingress][vc] = 0;
+        for (int cls = 0; cls < NUM_CLS; cls++) begin
+          head_valid[ingress][vc][cls] = 1'b0;
+        end
+      end
+    end
+
+    cfg          = '0;
+    cfg.enable   = MODE != CREDIT;
+    cfg.rate     = (MODE == MIXED) ? RATE_W'(RATES[$urandom_range(2)]) : RATE_RESET;
+    cfg.min_lead = 32'd1000;
+    cfg.min_slot = MIN_SLOT_RESET;
+    // The window covers a cut-through TLP of the most beats at a beat every other cycle, and the
+    // grant-to-pins pipeline
+    cfg.window   = REM_W'((2 * MAX_TLP_BEATS + PINS_AFTER_READ + 8) * CYCLE_PS / 1000 + 24);
+    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
+      cfg.weight[ingress] = (MODE == MIXED) ? WEIGHT_W'(1 + $urandom_range(3)) : WEIGHT_W'(1);
+    end
+    link_bytes_per_ns = real'(cfg.rate) / 256.0;
+
+    repeat (4) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (200) @(posedge clk);
+
+    if (MODE == BURST) begin
+      run_bursts();
+    end else if (MODE == CREDIT) begin
+      run_credits();
+    end else begin
+      protected_ns = 100 + $urandom_range(300);
+      open_ns      = 200 + $urandom_range(600);
+      program_slot(protected_ns, open_ns);
+      repeat (cycles) @(posedge clk);
+      if (!report.status.active) fail("the table never became active");
+      $display(
+          "tb_egress: rate %h, slot %0d ns every %0d ns, %0d named VC1 and %0d VC0 TLPs, %0d close to a slot, %0d declined",
+          cfg.rate, protected_ns, protected_ns + open_ns, named_sent, vc0_sent, close_calls, declines);
+      if (named_sent == 0 || vc0_sent == 0 || close_calls == 0 || declines == 0 || prot_checks == 0) begin
+        fail("the run did not exercise the guard band");
+      end
     end
     done = 1'b1;
   end

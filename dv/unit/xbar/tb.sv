@@ -259,7 +259,8 @@ module tb;
   // SCHEDULERS AND EGRESS PORTS OF THE THROUGHPUT TEST
   for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_tas
     cps_tas #(
-        .EGRESS(egress)
+        .EGRESS      (egress),
+        .CHARGE_DELAY((egress < NUM_PORTS) ? 1 : 0)
     ) u_tas (
         .clk  (clk),
         .rst_n(rst_n),
