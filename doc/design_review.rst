@@ -380,23 +380,26 @@ marked open, with what they need when they are built.
        misses the grant of two cycles before, so the fourth ends about one
        link time inside a protected slot.
      - high
-     - Open, because the in-flight bound was not moved out of the gate in
-       this change. The gate still adds the grant in flight in its own
-       cycle. When it moves, the winner's link time is registered and the
-       gate compares its bytes plus that time with the allowance less the
-       base, and the checker compares the bound with an exact shadow of the
-       buffer and every grant not declined.
-     - ``schedule``, ``sched_backlog`` on the unchanged bound
+     - The grant in flight is out of the gate's bound. The egress bound is
+       registered from the backlog of its cycle plus the grant accepted in
+       it, so the grant of two cycles before is always in it. The arbiter
+       registers the winner's start on its stream with the grant, and the
+       gate compares the candidate's bytes plus the flight's link time with
+       the allowance less the bound and less that start. The checker asserts
+       that the bound covers the egress buffer as ``cps_tx`` counts it and
+       every grant not declined.
+     - ``tas`` unit test (bursts of four stored VC0 writes before a slot),
+       ``schedule``, ``sched_backlog``
    * - R-T2
      - A per-stream budget precomputed from the stream's registers misses a
        grant accepted by another egress in the cycle before, so a stored
        write queued behind it ends inside the slot.
      - high
-     - Open, for the same reason. The per-stream term still comes from this
-       cycle's busy time. When it is precomputed, it must come from the
-       stream's next state plus the beats of every grant registered to that
-       stream.
-     - ``sched_cross``, ``schedule`` on the unchanged term
+     - The per-stream term is the stream's registered busy time plus the
+       beats of every grant that an egress shows to that stream in the cycle,
+       since the crossbar may accept one of them in it. A shown grant whose
+       tail is not stored counts the window.
+     - ``sched_cross``, ``schedule``, ``tas`` unit test
    * - R-T3
      - A registered candidate descriptor outlives a head removed without a
        grant (killed, flushed or contained), so a grant reserves credits and
@@ -429,18 +432,22 @@ marked open, with what they need when they are built.
      - A fixed hold-back of two grants in the credit pool hangs an egress
        whose partner advertises one NPH or one maximum write of data.
      - medium
-     - Open, because the egress credit charge was not registered. When it
-       is, each reservation is released in the cycle its charge lands, with
-       an assertion that reserved plus consumed stays within the limit.
-     - not built
+     - The charge is registered in ``cps_tx``. The arbiter reserves the
+       grant in flight and each accept until its charge shows in the report,
+       and releases it in that cycle, with no fixed hold-back. The checker
+       asserts that what is reserved fits the report.
+     - ``tas`` unit test (one NPH credit, the data credits of one maximum
+       write), ``xbar_tx``, ``credit_race``
    * - R-T6
      - A registered receive consume lets the overflow check take a second
        header-only TLP against one header credit.
      - medium
-     - Open, because the receive unit was not changed. When it is, the check
-       must add the consume still held in the register, and a test must
-       overrun by one header-only TLP in consecutive cycles.
-     - not built
+     - Does not arise, because the receive consume is not registered. Only
+       the buffer's returns are registered at the receive unit's boundary,
+       which delays no credit and leaves the overflow check as it was. If
+       the consume is registered later, the check must add the consume
+       still held in the register.
+     - ``credit_race``
    * - R-T7
      - The plan ages the crossbar's heuristics and adds a cycle to every
        decline, and wins no throughput back.

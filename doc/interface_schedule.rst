@@ -164,26 +164,33 @@ What is ahead of a candidate, ``A``, is counted in bytes of link time from
 ``T`` in the cycle of the decision. It is the largest of three terms.
 
 - Its stream. ``busy * B``, where ``busy`` is the cycles until the
-  candidate's ingress read stream has sent everything it accepted. When the
-  stream accepts a TLP, ``busy`` becomes the larger of ``busy`` and the
-  beats matched ahead of that TLP on its egress plus ``MAX_TLP_BEATS - 1``
-  (16 in the large build, 33 in the small one), plus the TLP's beats. It
-  falls by one every cycle. While the stream holds a TLP whose tail was not
-  stored at its grant, the term is at least
+  candidate's ingress read stream has sent everything it accepted, plus the
+  beats of every grant to that stream that an egress shows in this cycle,
+  because the crossbar may accept it in this cycle. When the stream accepts a
+  TLP, ``busy`` becomes the larger of ``busy`` and the beats matched ahead of
+  that TLP on its egress plus ``MAX_TLP_BEATS - 1`` (16 in the large build, 33
+  in the small one), plus the TLP's beats. It falls by one every cycle. While
+  the stream holds a TLP whose tail was not stored at its grant, or an egress
+  shows a grant to it for such a TLP, the term is at least
   ``W = floor(GUARD_WINDOW * LINK_RATE / 256)``.
-- The reported backlog ``K``: the dwords accepted for the egress and not yet
-  on the link at 4 bytes each, where a TLP that has not fully entered the
-  egress unit counts with the bound of its header and payload (4 header
-  dwords, a digest dword and the payload in whole credits); 8 bytes of
-  framing for every TLP accepted for the egress whose last beat has not left
-  the TX pins; and the TLP granted in the cycle before, at
-  ``beats * B + 8``.
-- The link-free bound ``L``. A grant's own end is bounded by its ``A`` plus
-  ``beats * B + 8``, or by ``W`` when its tail was not stored, whichever is
-  later. ``L`` takes the later of itself and the grant's end in the cycle
-  after the grant, keeps it only if the crossbar accepts the grant, and
-  falls every cycle by what the link moves in 1.875 ns at LINK_RATE, rounded
-  down.
+- The egress bound ``D``, formed in the cycle before the decision. It is the
+  largest of the backlog ``K`` of that cycle plus the TLP accepted in it at
+  ``beats * B + 8``, the end of that TLP (below), and the link-free bound
+  ``L`` rounded up to whole bytes. ``K`` is the dwords accepted for the egress
+  and not yet on the link at 4 bytes each, where a TLP that has not fully
+  entered the egress unit counts with the bound of its header and payload (4
+  header dwords, a digest dword and the payload in whole credits), and 8
+  bytes of framing for every TLP accepted for the egress whose last beat has
+  not left the TX pins.
+- The grant in flight, which the crossbar answers in the cycle of the
+  decision. It ends ``beats * B + 8`` after the later of ``D`` and its own
+  start ``S``. ``S`` is the stream term of the grant's candidate in the cycle
+  it was granted, and at least ``W`` when its tail was not stored.
+
+The end of a grant is the same figure, ``beats * B + 8`` after the later of
+``D`` and ``S``. The link-free bound ``L`` takes the later of itself and that
+end, less one cycle's drain, once the crossbar accepts the grant, and falls
+every cycle by what the link moves in 1.875 ns at LINK_RATE, rounded down.
 
 A grant therefore counts from the cycle after it is made, so two grants on
 consecutive cycles see each other, and a declined one is dropped in the

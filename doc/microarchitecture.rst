@@ -88,7 +88,10 @@ stored, the descriptor with the sop beat, and an end event with its status.
   An eop before Length is an ``END_ERR`` end with the last beat.
 - ``cps_rx`` owns the CREDITS_ALLOCATED counters. They start at the
   advertised values of ``cps_pkg`` when the slice leaves reset and advance by
-  the returns of ``cps_ingress_if.ret_*`` and of its own discards.
+  the returns of ``cps_ingress_if.ret_*`` and of its own discards. The
+  buffer's returns end a path from the crossbar, so they are registered at
+  the unit's boundary as they arrive, with the discards in a register beside
+  them, and both reach the counters in the next cycle.
 - Error events with the header go to ``cps_cfg`` on ``cps_event_if``.
 - Containment. ``contained`` comes from CONTAIN in ``cps_cfg_vendor``
   through ``cps_top`` and is sampled at the sop in route stage 2. A TLP that
@@ -207,20 +210,27 @@ crossbar says ``may_grant``, it picks one eligible candidate among all
 ingresses and store VCs and registers it as the grant.
 
 - Credits are checked exactly at the grant: the candidate's header and data
-  credits must fit what ``cps_credit_if`` reports less what the grant still
-  in flight (``gnt_valid`` this cycle) will take if it is accepted. The
-  credits are consumed in ``cps_tx`` at the accept, so they show in
-  ``cps_credit_if`` from the next cycle on. The data check is one
-  comparison of the candidate's credits plus those of the grant in flight
-  against the pool, one bit wider than the counters. A candidate without
-  data always passes it.
+  credits must fit what ``cps_credit_if`` reports less what the grant in
+  flight (``gnt_valid`` this cycle) will take if it is accepted and less
+  what the grant accepted in the cycle before has taken. ``cps_tx`` charges
+  an accept a cycle after it, so the accept shows in ``cps_credit_if`` from
+  the second cycle on, and each reservation is held for exactly the cycles
+  in which the report misses it (``CHARGE_DELAY``, 1 for a port and 0 for
+  the local sink). A partner that advertises one header credit, or the data
+  credits of one maximum write, is never held back further. The data check
+  adds the candidate's credits and both reservations and compares the sum
+  with the pool, two bits wider than the counters. A candidate without data
+  always passes it. The checker asserts that what is reserved never exceeds
+  the report, which keeps reserved plus consumed within the partner's limit.
 - A candidate is not granted again while its own grant is in flight.
 - Only candidates that the schedule's gate opens take part. Of those, VC1
   (link VC) candidates are served before VC0. VC0 is served by weighted round
   robin over ingress ports with the egress's weights from the registers;
   within one ingress, posted, completion and non-posted take turns. The
   VC1 and VC0 winners are picked side by side, and whether any VC1
-  candidate is ready chooses between them last.
+  candidate is ready chooses between them last. Whether a VC0 grant ends an
+  ingress's turn is worked out for every ingress before the pick, so the
+  pick only selects the round-robin mask and count to load.
 
 Each egress port's ``cps_tas`` sits in a ``cps_tas_egress`` with its
 time-aware part, ``cps_tas_sched``. The local sink's arbiter has no schedule,
@@ -248,9 +258,14 @@ block                        function
   output on the entry at TABLE_INDEX and reads it again after every access
   that moves the index, a write, a swap and every other use of the bank. The
   walks and the table check come first on a bank port.
-- The gate of a candidate comes from registered allowances and this cycle's
-  backlog and stream busy time, so the gate is the last step before the
-  arbiter. The allowances are the time to the limiting slot, and to the end
+- The gate of a candidate comes from registered allowances, the registered
+  egress bound, the grant in flight and the stream's busy time, and it is
+  the last step before the arbiter. The grant in flight stays out of the
+  egress bound. The gate compares the candidate's bytes plus the flight's
+  link time with each allowance less the egress bound and with each
+  allowance less the flight's start on its stream, and the candidate's bytes
+  plus its stream's busy time with the allowance. Each is one addition and
+  one comparison after registers. The allowances are the time to the limiting slot, and to the end
   of the covering slot, multiplied by the programmed link rate. Nothing
   divides. Each product is formed in stage 4 as two partial products, by
   the whole and by the fraction bits of the rate, and stage 5 adds them
@@ -262,26 +277,33 @@ block                        function
 - A named VC1 TLP is admitted only while what is ahead of it on the egress
   leaves the link before the covering slot ends. Without this, named TLPs
   granted late in a slot pile up behind one another and leave after it.
-- The backlog is ``egress_backlog_dw`` from ``cps_tx`` at 4 bytes a dword,
-  8 bytes for every TLP accepted for the egress whose eop has not left the
-  pins, and the grant in flight at its beats. ``cps_tx`` counts an accepted
-  TLP from the cycle after the accept (``ACCEPT_TO_BACKLOG``), which is the
-  cycle in which the grant in flight stops counting. The TLP count restarts
-  whenever the backlog is empty, so a TLP that ``cps_tx`` drops does not hold
-  it up.
+- The backlog is ``egress_backlog_dw`` from ``cps_tx`` at 4 bytes a dword
+  and 8 bytes for every TLP accepted for the egress whose eop has not left
+  the pins. The egress bound is a register loaded with the backlog of this
+  cycle plus the grant accepted in it, at its beats and framing, because
+  ``cps_tx`` counts an accepted TLP from the cycle after the accept
+  (``ACCEPT_TO_BACKLOG``) and never by more than its beats. The TLP count
+  restarts whenever the backlog is empty, so a TLP that ``cps_tx`` drops
+  does not hold it up.
 - The backlog assumes that what is accepted leaves from the guard time on,
   which fails for a TLP that starts late. Each egress therefore also keeps a
   bound of when its link is free, in bytes of link time from the guard time
-  with 8 fraction bits. At every grant it takes the winner's end: what the
-  guard saw ahead of the winner (registered from the decision) plus its
-  length, or the guard window when its tail was not stored. It keeps that
-  end only once the grant is accepted, and it drains by 15/8 of the rate a
-  cycle. The drain is registered, so a LINK_RATE write reaches it a cycle
-  later. The guard takes the later of the bound and the backlog.
+  with 8 fraction bits. At every accepted grant it takes the winner's end:
+  the later of the egress bound and the winner's start on its stream, plus
+  its link time. The arbiter registers that start with the grant from the
+  candidate's stream term, at least the guard window when the candidate's
+  tail was not stored. The bound drains by 15/8 of the rate a cycle. The
+  drain is registered, so a LINK_RATE write reaches it a cycle later. The
+  egress bound takes the later of this bound rounded up, the backlog and
+  the undrained end of the grant accepted in the cycle. The checker asserts
+  that the egress bound covers the buffer as ``cps_tx`` counts it, with the
+  grant in flight unless it is declined, and the link-free bound.
 - ``cps_tas_common`` mirrors the crossbar's queues from the accepts, the
   buffer reads and the beats that reach each egress: per egress the beats
   matched and not yet moved, per stream the cycles until it has sent what it
-  accepted. A TLP counts the beats matched ahead of it on its egress and the
+  accepted. The busy time a guard reads adds the beats of every grant to the
+  stream that an egress shows, because the crossbar may accept it in that
+  cycle and the stream's registers show it only in the next. A TLP counts the beats matched ahead of it on its egress and the
   tail (``MAX_TLP_BEATS - 1``) that the egress's front may still wait for on
   its own stream. Each TLP leaves a queue at its eop, so one that ends early
   with abort leaves no residue. A stream that holds a TLP not stored at its
@@ -401,10 +423,13 @@ unit                       contents                  size (large, small)
 records in ``cps_tx``      one per buffered TLP      ``EGRESS_BUFFER_TLPS`` (16)
 ========================== ========================= ==========================================
 
-- Credits. CREDITS_CONSUMED per link VC and type advance at the accept.
-  ``cps_credit_if`` reports free header credits as a count clipped to
-  ``HCRD_W`` bits and free data credits clipped to ``DCRD_W`` bits, computed
-  from the next counter values with the base specification's modular test.
+- Credits. CREDITS_CONSUMED per link VC and type advance a cycle after the
+  accept, from a registered charge, so the crossbar's accept does not reach
+  the report registers. ``cps_credit_if`` reports free header credits as a
+  count clipped to ``HCRD_W`` bits and free data credits clipped to
+  ``DCRD_W`` bits, computed from the next counter values with the base
+  specification's modular test, so an accept shows in it from the second
+  cycle after it. The schedulers reserve the accept's credits until then.
   It reports all ones while the partner's limit is infinite or the link is
   down. Accepts count from two cycles after the link comes up.
 - Reservation. The accept reserves the TLP's beats plus one (an ingress
