@@ -44,7 +44,6 @@ module cps_tas
 
   // ARBITRATION
   logic [NUM_QUEUES-1:0] queue_mask[NUM_EGRESS];  // queues at or after each class pointer
-  logic [NUM_QUEUES-1:0] queue_pick[NUM_EGRESS];
   logic [NUM_QUEUES-1:0] vc1_queue_pick[NUM_EGRESS];
   logic [NUM_QUEUES-1:0] vc0_queue_pick[NUM_EGRESS];
   logic [NUM_EGRESS-1:0] vc1_req;
@@ -56,14 +55,22 @@ module cps_tas
   logic grant;
 
   // WINNER
-  logic [PORT_W-1:0] win_src;
-  logic win_vc;
-  cls_e win_cls;
-  logic [DCRD_W-1:0] win_dcrd;
-  logic [BEATS_W-1:0] win_beats;
-  logic win_bcast;
-  logic win_stored;
-  logic [START_W-1:0] win_start;
+  typedef struct packed {
+    logic [PORT_W-1:0]  src;
+    logic               vc;
+    cls_e               cls;
+    logic [DCRD_W-1:0]  dcrd;
+    logic [BEATS_W-1:0] beats;
+    logic               bcast;
+    logic               stored;
+    logic [START_W-1:0] start;
+  } winner_t;
+
+  logic [NUM_EGRESS-1:0] vc1_ingress_pick;
+  logic [NUM_EGRESS-1:0] vc0_ingress_pick;
+  winner_t vc1_winner;
+  winner_t vc0_winner;
+  winner_t winner;
   logic [NUM_EGRESS-1:0] wrr_pointer;  // the ingress at the VC0 pointer
   logic [NUM_EGRESS-1:0] wrr_last;  // a VC0 grant to the ingress ends its turn
   logic [NUM_QUEUES-1:0] vc1_queue_next[NUM_EGRESS];
@@ -238,41 +245,47 @@ module cps_tas
     assign vc0_req[ingress] = |(sched_ready[ingress] & ~link_vc1);
     assign vc1_queue_pick[ingress] = first_queue(sched_ready[ingress] & link_vc1, queue_mask[ingress]);
     assign vc0_queue_pick[ingress] = first_queue(sched_ready[ingress] & ~link_vc1, queue_mask[ingress]);
-    assign queue_pick[ingress] = serve_vc1 ? vc1_queue_pick[ingress] : vc0_queue_pick[ingress];
     assign vc1_queue_next[ingress] = queue_after(vc1_queue_pick[ingress]);
     assign vc0_queue_next[ingress] = queue_after(vc0_queue_pick[ingress]);
   end
 
   // Round robin over ingresses on VC1, weighted round robin on VC0
   assign serve_vc1 = |vc1_req;
-  assign ingress_pick = serve_vc1 ? first_ingress(vc1_req, vc1_mask) : first_ingress(vc0_req, wrr_mask);
+  assign vc1_ingress_pick = first_ingress(vc1_req, vc1_mask);
+  assign vc0_ingress_pick = first_ingress(vc0_req, wrr_mask);
+  assign ingress_pick = serve_vc1 ? vc1_ingress_pick : vc0_ingress_pick;
   assign grant = gnt.may_grant && (|vc1_req || |vc0_req);
 
-  always_comb begin
-    win_src    = '0;
-    win_vc     = 1'b0;
-    win_cls    = CLS_P;
-    win_dcrd   = '0;
-    win_beats  = '0;
-    win_bcast  = 1'b0;
-    win_stored = 1'b0;
-    win_start  = '0;
+  // The winner of each level is read out on its own, and the level is chosen last, so the wide
+  // OR of the VC1 requests does not steer the read-out
+  function automatic winner_t winner_of(input logic [NUM_EGRESS-1:0] ingress_onehot,
+                                        input logic [NUM_QUEUES-1:0] queue_onehot[NUM_EGRESS]);
+    winner_t result;
+    result = '0;
     for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
-      if (ingress_pick[ingress]) begin
-        win_src = PORT_W'(ingress);
+      if (ingress_onehot[ingress]) begin
+        result.src = PORT_W'(ingress);
         for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-          if (queue_pick[ingress][queue]) begin
-            win_vc = 1'(queue / NUM_CLS);
-            win_cls = cls_e'(queue % NUM_CLS);
-            win_dcrd = desc[ingress][queue].data_credits;
-            win_beats = desc[ingress][queue].beats;
-            win_bcast = desc[ingress][queue].bcast;
-            win_stored = stored[ingress][queue];
-            win_start = cand_start[ingress][queue/NUM_CLS][queue%NUM_CLS];
+          if (queue_onehot[ingress][queue]) begin
+            result.vc     = 1'(queue / NUM_CLS);
+            result.cls    = cls_e'(queue % NUM_CLS);
+            result.dcrd   = desc[ingress][queue].data_credits;
+            result.beats  = desc[ingress][queue].beats;
+            result.bcast  = desc[ingress][queue].bcast;
+            result.stored = stored[ingress][queue];
+            result.start  = cand_start[ingress][queue/NUM_CLS][queue%NUM_CLS];
           end
         end
       end
     end
+    return result;
+  endfunction
+
+  // An always_comb block, because the function reads the candidates directly
+  always_comb begin
+    vc1_winner = winner_of(vc1_ingress_pick, vc1_queue_pick);
+    vc0_winner = winner_of(vc0_ingress_pick, vc0_queue_pick);
+    winner     = serve_vc1 ? vc1_winner : vc0_winner;
   end
 
   // WEIGHTED ROUND ROBIN
@@ -324,14 +337,14 @@ module cps_tas
 
   always_ff @(posedge clk) begin
     if (grant) begin
-      gnt.gnt_src   <= win_src;
-      gnt.gnt_vc    <= win_vc;
-      gnt.gnt_cls   <= win_cls;
-      gnt.gnt_bcast <= win_bcast;
-      gnt.gnt_dcrd  <= win_dcrd;
-      gnt.gnt_beats <= win_beats;
-      gnt.gnt_stored <= win_stored;
-      gnt_start      <= win_start;
+      gnt.gnt_src    <= winner.src;
+      gnt.gnt_vc     <= winner.vc;
+      gnt.gnt_cls    <= winner.cls;
+      gnt.gnt_bcast  <= winner.bcast;
+      gnt.gnt_dcrd   <= winner.dcrd;
+      gnt.gnt_beats  <= winner.beats;
+      gnt.gnt_stored <= winner.stored;
+      gnt_start      <= winner.start;
     end
   end
 
