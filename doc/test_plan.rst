@@ -489,7 +489,10 @@ xbar_tx the crossbar with the egress units, finite partner credits, a link
         reports, counts and containments
 tas     slot-table commit timing, look-ahead and guard band against a
         reference schedule, one egress with its arbiter against a modelled
-        crossbar and link, and weighted round-robin grant shares
+        crossbar and link, bursts of four stored VC0 writes to an idle
+        egress before a protected slot, a partner with one NPH credit or the
+        data credits of one maximum write, and weighted round-robin grant
+        shares
 pm      idle timing, refusal near a slot on the egress, on a named ingress
         and at a near horizon, the upstream rule, D3hot, port and core
         resets in L1, the registers, and the receive clock enable, checked
@@ -513,7 +516,10 @@ xbar_tx  the crossbar with the egress units, finite partner credits, a link
          reports, counts and containments
 tas      slot-table commit timing, look-ahead and guard band against a
          reference schedule, one egress with its arbiter against a modelled
-         crossbar and link, and weighted round-robin grant shares
+         crossbar and link, bursts of four stored VC0 writes to an idle
+         egress before a protected slot, a partner with one NPH credit or
+         the data credits of one maximum write, and weighted round-robin
+         grant shares
 pm       idle timing, refusal near a slot on the egress, on a named ingress
          and at a near horizon, the upstream rule, D3hot, port and core
          resets in L1, the registers, and the receive clock enable, checked
