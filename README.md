@@ -102,13 +102,15 @@ builds of the tree that shift the test's random draws. Before today's last
 merges the large build measured 90.1 % to 91.0 % at seed 11 and the small
 build 85.7 % to 89.3 % over seeds 1 to 6.
 
-Synthesis at the slow corner (1875 ps) misses the clock in both builds.
-The synthesis report times the netlist with ideal clocks and wires taken
-from fan-out, and its layout estimate adds wires, a clock tree and port
-buffers (see `tools/`). OpenSTA times the same netlist with ideal clocks.
-The small figures are from today's RTL. The large ones are from the RTL
-after the timing changes but before the parity containment, the messages
-and the matching fixes were added, and the large build has not been
+Synthesis at the slow corner (1875 ps) misses the clock in both builds. The
+synthesis report times the netlist with ideal clocks and wires taken from
+fan-out, and its layout estimate adds wires, a clock tree and port buffers
+(see `tools/`). OpenSTA times the same netlist with ideal clocks. The small
+figures are from today's RTL, after the scheduler's grant loop, the egress
+credit charge and the receive credit returns were registered (the RTL before
+them measured -1163 ps, -823 ps and -636 ps). The large ones are from the
+RTL after the first timing changes but before the parity containment, the
+messages and the matching fixes were added, and the large build has not been
 synthesized since. Before the timing changes (registers on the candidates,
 the grant pick, the guard, the VOQ, the cell free list and the power unit)
 the three setup figures were -2166 ps, -1718 ps and -1408 ps (large) and
@@ -116,12 +118,12 @@ the three setup figures were -2166 ps, -1718 ps and -1408 ps (large) and
 
 | figure | make target | large | small |
 | --- | --- | --- | --- |
-| worst setup slack, synthesis report | `make synth` | -1625 ps | -970 ps |
-| worst setup slack, synthesis layout estimate | `make synth` | -1182 ps | -749 ps |
-| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -976 ps | -470 ps |
-| cells | `make synth` | 1,446,209 | 659,961 |
-| registers | `make synth` | 281,129 | 141,506 |
-| area | `make synth` | 303,272 um² | 121,121 um² |
+| worst setup slack, synthesis report | `make synth` | -1625 ps | -545 ps |
+| worst setup slack, synthesis layout estimate | `make synth` | -1182 ps | -300 ps |
+| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -976 ps | -121 ps |
+| cells | `make synth` | 1,446,209 | 673,548 |
+| registers | `make synth` | 281,129 | 141,356 |
+| area | `make synth` | 303,272 um² | 122,780 um² |
 | macros | `make synth` | 16 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 80 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
 
 `make pnr BUILD=small` was last run on an older netlist, from before the
@@ -146,18 +148,17 @@ fail `make test`. The list below also holds what is not built or not run.
   The link partners wait for ingress data credits, mostly VC0 completion
   data, about a tenth of the time. Tuning of the matching over two attempts
   did not reach the target.
-- Timing: neither build meets 533 MHz at the slow corner (figures above)
-  after two attempts. The worst paths run from the grant register through
-  the end bound of the grant in flight, the guard's gate and the pick back
-  into the grant register, and from the crossbar stream's queue count and
-  front into the ingress buffer's fetch. Taking the grant in flight out of
-  the gate, registering the crossbar stream's accept rules and registering
-  the egress credit charge are not built; review findings R-T1, R-T2, R-T5
-  and R-T6 of the design review say what each needs. Hold at the fast
-  corner was missed at the ports in the last small layout, where the
-  minimum input delay is small against the clock tree's insertion delay.
-  The large build has not been laid out, equivalence of a routed netlist
-  has not been checked, and the netlist has not run a top-level test.
+- Timing: neither build meets 533 MHz at the slow corner (figures above). In
+  the small build the worst paths run from the crossbar stream's queue
+  count and front, and from the reset of a slice, into the ingress
+  buffer's fetch. The scheduler's paths meet the clock in OpenSTA (the
+  grant register by 76 ps, the slot table's read by 80 ps) but still miss
+  by about 400 ps in the synthesis report. Registering the crossbar
+  stream's accept rules is not built. Hold at the fast corner was missed
+  at the ports in the last small layout, where the minimum input delay is
+  small against the clock tree's insertion delay. The large build has not
+  been laid out, equivalence of a routed netlist has not been checked, and
+  the netlist has not run a top-level test.
 - Review finding M7 is fixed for a stream with one destination only. A
   stream that is idle at each turn of an egress while it also has heads for
   other egresses can still lose that egress to others, because the bit that
