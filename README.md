@@ -102,13 +102,15 @@ builds of the tree that shift the test's random draws. Before today's last
 merges the large build measured 90.1 % to 91.0 % at seed 11 and the small
 build 85.7 % to 89.3 % over seeds 1 to 6.
 
-Synthesis at the slow corner (1875 ps) misses the clock in both builds.
-The synthesis report times the netlist with ideal clocks and wires taken
-from fan-out, and its layout estimate adds wires, a clock tree and port
-buffers (see `tools/`). OpenSTA times the same netlist with ideal clocks.
-The small figures are from today's RTL. The large ones are from the RTL
-after the timing changes but before the parity containment, the messages
-and the matching fixes were added, and the large build has not been
+Synthesis at the slow corner (1875 ps) misses the clock in both builds. The
+synthesis report times the netlist with ideal clocks and wires taken from
+fan-out, and its layout estimate adds wires, a clock tree and port buffers
+(see `tools/`). OpenSTA times the same netlist with ideal clocks. The small
+figures are from today's RTL, after the scheduler's grant loop, the egress
+credit charge and the receive credit returns were registered (the RTL before
+them measured -1163 ps, -823 ps and -636 ps). The large ones are from the
+RTL after the first timing changes but before the parity containment, the
+messages and the matching fixes were added, and the large build has not been
 synthesized since. Before the timing changes (registers on the candidates,
 the grant pick, the guard, the VOQ, the cell free list and the power unit)
 the three setup figures were -2166 ps, -1718 ps and -1408 ps (large) and
