@@ -612,8 +612,11 @@ connection, not from its descriptor. While a port is contained:
 The bullets above hold for every TLP whose first beat arrives at ``rx_*``
 from the cycle after the CONTAIN bit is set. An APB write of a one to the
 port's CONTAIN bit releases it. A TLP whose first beat arrives more than 4
-cycles after the ``pready`` of that write is forwarded as usual, and one
-whose first beat arrives within those 4 cycles may be treated either way. A TLP from the local source with a header error is dropped and logged
+cycles after the ``pready`` of that write is forwarded as usual. One whose
+first beat arrives from the setup cycle of that write (the cycle in which
+``psel`` is high and ``penable`` low) to 4 cycles after its ``pready`` may
+be treated either way, because the register port can serve the write
+before ``pready``. A TLP from the local source with a header error is dropped and logged
 but contains nothing. Containment is a safety register state, so a hot
 reset keeps it.
 
