@@ -56,7 +56,7 @@ SIM_SOURCES = -f $(call DESIGN_F,$(BUILD)) -f $(CHECKERS_F) -F $(TB_F) $(MODEL_C
 
 $(RESULTS)/top.%.result:
 	@mkdir -p $(RESULTS) $(OUT)/top
-	@$(call sim_run,$(SIM_SOURCES),tb_top,$(SEED),+TEST=$* $(SIM_RANDOM_INIT)) > $(OUT)/top/$*.log 2>&1; \
+	@$(call sim_run,$(SIM_SOURCES),tb_top,$(SEED),+TEST=$* +SEED=$(SEED) $(SIM_RANDOM_INIT)) > $(OUT)/top/$*.log 2>&1; \
 	  dv/result.sh $$? $@ $(OUT)/top/$*.log; grep -h '^RESULT' $(OUT)/top/$*.log || true
 
 # Unit tests: name, top module, file list
