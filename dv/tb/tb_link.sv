@@ -229,8 +229,9 @@ module tb_link
   int   rx_wait;  // idle cycles the test asked for before the next beat
   bit   rx_overran;  // the current TLP went without its credit
 
-  function automatic void rx_start();
-    rx_cur = rx_queue[PORT].pop_front();
+  function automatic void rx_start(input int index);
+    rx_cur = rx_queue[PORT][index];
+    rx_queue[PORT].delete(index);
     if (rnd_pct(PORT, rx_nullify_pct[PORT])) rx_cur.nullify = 1'b1;
     rx_beat  = 0;
     rx_beats = (rx_cur.ndw + BEAT_DW - 1) / BEAT_DW;
@@ -269,13 +270,45 @@ module tb_link
     rx_busy[PORT] = 1'b0;
   endfunction
 
-  function automatic bit rx_head_fits();
-    tlp_t head;
-    head = rx_queue[PORT][0];
-    rx_vc = link_vc(PORT, tc_of(head));
-    rx_hdr_kind = 2 * class_of(head);
-    rx_data_count = data_credits(head);
+  function automatic bit rx_entry_fits(input int index);
+    tlp_t entry;
+    entry = rx_queue[PORT][index];
+    rx_vc = link_vc(PORT, tc_of(entry));
+    rx_hdr_kind = 2 * class_of(entry);
+    rx_data_count = data_credits(entry);
     return rx_fits(rx_vc, rx_hdr_kind, 1) && (rx_data_count == 0 || rx_fits(rx_vc, rx_hdr_kind + 1, rx_data_count));
+  endfunction
+
+  // TRANSMIT ORDER
+  // The partner keeps the ordering table of a transmitter within each VC. A
+  // posted request or a completion passes a non-posted request that waits for
+  // credit, a posted request passes a completion, and only a TLP with RO
+  // passes a posted request. Requests of one class keep their order.
+  function automatic int rx_pick_passing();
+    bit [NUM_VC-1:0] posted_ahead;
+    bit [NUM_VC-1:0] request_ahead;
+    bit [NUM_VC-1:0] completion_ahead;
+    posted_ahead = '0;
+    request_ahead = '0;
+    completion_ahead = '0;
+    for (int index = 0; index < rx_queue[PORT].size(); index++) begin
+      tlp_t entry;
+      int vc;
+      int kind;
+      bit passes;
+      entry = rx_queue[PORT][index];
+      vc = link_vc(PORT, tc_of(entry));
+      kind = class_of(entry);
+      passes = (!posted_ahead[vc] || (relaxed_of(entry) && kind != CLASS_NP)) &&
+          (!request_ahead[vc] || kind != CLASS_NP) && (!completion_ahead[vc] || kind == CLASS_P);
+      if (passes && rx_entry_fits(index)) return index;
+      case (kind)
+        CLASS_P: posted_ahead[vc] = 1'b1;
+        CLASS_NP: request_ahead[vc] = 1'b1;
+        default: completion_ahead[vc] = 1'b1;
+      endcase
+    end
+    return -1;
   endfunction
 
   initial begin
@@ -292,6 +325,8 @@ module tb_link
     rx_wait = 0;
     rx_overran = 1'b0;
     rx_busy[PORT] = 1'b0;
+    rx_passed[PORT] = 0;
+    rx_credit_waits[PORT] = 0;
     pme_turn_offs[PORT] = 0;
     pme_acks_sent[PORT] = 0;
     pme_last_ack[PORT] = -1;
@@ -313,14 +348,24 @@ module tb_link
       rx_fresh = 1'b1;
     end else if (state == LINK_IS_UP) begin
       if (!rx_busy[PORT] && rx_queue[PORT].size() != 0 && !rx_hold[PORT]) begin
-        if (rx_head_fits()) begin
+        if (rx_entry_fits(0)) begin
           rx_overran = 1'b0;
-          rx_start();
+          rx_start(0);
         end else if (rx_overrun[PORT] > 0) begin
           rx_overrun[PORT]--;
           rx_overran = 1'b1;
-          rx_start();
+          rx_start(0);
         end else if (rx_data_count > advertised(rx_vc, rx_hdr_kind + 1)) rx_refuse();
+        else begin
+          int index;
+          rx_credit_waits[PORT]++;
+          index = rx_pick_passing();
+          if (index > 0) begin
+            rx_overran = 1'b0;
+            rx_passed[PORT]++;
+            rx_start(index);
+          end
+        end
       end
       // The first beat after a reset goes at once, to test that the switch takes it
       if (rx_busy[PORT] && !rx_fresh && !rx_kick && rx_wait > 0) rx_wait--;
@@ -450,6 +495,8 @@ module tb_link
     tx_tokens = 0;
     tx_offered = 1'b0;
     tx_busy[PORT] = 1'b0;
+    tx_link_idle[PORT] = 1'b0;
+    tx_stream[PORT] = -1;
     tx_credits_reset();
   end
 
@@ -531,6 +578,7 @@ module tb_link
     if (tx_log_enable) tx_log[PORT].push_back(tx_cur);
     if (verbose) $display("[%0d] TX %0d %s sop %0d", cycle, PORT, tlp_text(tx_cur), tx_cur.sop_cycle);
     tx_busy[PORT] = 1'b0;
+    tx_stream[PORT] = -1;
   endfunction
 
   function automatic void tx_apply_returns();
@@ -543,7 +591,19 @@ module tb_link
     end
   endfunction
 
+  // Credits left at the partner, and the link time of the cycle
+  function automatic void tx_note_link();
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      for (int kind = 0; kind < NUM_FC_TYPES; kind++) begin
+        partner_room[PORT][vc][kind] = partner_infinite[PORT][vc][kind] ? 1 << 20 :
+            tx_limit(vc, kind) - tx_consumed[vc][kind];
+      end
+    end
+    tx_link_idle[PORT] = state == LINK_IS_UP && tx_ready && tx_valid !== 1'b1;
+  endfunction
+
   function automatic void tx_sample();
+    tx_note_link();
     if (tx_pace[PORT]) tx_tokens = (tx_tokens + LINK_MILLIBYTES > TOKEN_CAP) ? TOKEN_CAP : tx_tokens + LINK_MILLIBYTES;
     if (!credit_hold[PORT]) tx_apply_returns();
     if (tx_valid && tx_sop && !tx_busy[PORT] && !tx_offered) begin
@@ -576,7 +636,10 @@ module tb_link
             tx_cur.ndw++;
           end
         end
-        if (tx_sop) tx_begin();
+        if (tx_sop) begin
+          tx_begin();
+          if (tx_watch_streams) tx_stream[PORT] = cm_stream_of(PORT, tx_cur.dw[0], tx_cur.dw[1], tx_cur.dw[2]);
+        end
         if (tx_eop) begin
           tx_cur.nullify = tx_nullify;
           tx_end();

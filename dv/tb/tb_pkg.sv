@@ -182,6 +182,14 @@ package tb_pkg;
   bit tx_log_enable;
   tlp_t tx_log[NUM_PORTS][$];
   int root_cpl_seen[256];  // completions to the root by tag
+  longint rx_passed[NUM_PORTS];  // TLPs started ahead of an earlier one by the ordering rules
+  longint rx_credit_waits[NUM_PORTS];  // cycles in which the first TLP waited for the switch's credit
+
+  // LINK TIME AT THE TX PINS, sampled at each rising edge
+  bit tx_link_idle[NUM_PORTS];  // link up and taking beats, and no beat offered
+  bit tx_watch_streams;  // find the ingress stream of every TLP leaving
+  int tx_stream[NUM_PORTS];  // 2 * ingress + VC of the TLP on the pins, -1 between TLPs
+  int partner_room[NUM_PORTS][NUM_VC][NUM_FC_TYPES];  // credits left at the partner
 
   // Credits the switch allocated and the partner sent without nullify since the slice came up
   int rx_good_credits[NUM_PORTS][NUM_VC][NUM_FC_TYPES];
@@ -231,6 +239,7 @@ package tb_pkg;
     tc_vc1 = 8'hf0;
     vc1_enable = '1;
     tx_log_enable = 1'b0;
+    tx_watch_streams = 1'b0;
   endfunction
 
   // HEADER FIELDS
@@ -308,6 +317,12 @@ package tb_pkg;
     logic [31:0] word;
     word = tlp.dw[1];
     return int'(word[7:0]);
+  endfunction
+
+  function automatic bit relaxed_of(input tlp_t tlp);
+    logic [31:0] word;
+    word = tlp.dw[0];
+    return word[13];
   endfunction
 
   function automatic bit is_msg(input tlp_t tlp);
