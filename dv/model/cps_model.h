@@ -55,6 +55,13 @@ int tb_ram_bit(const char *name, int bit);
 int tb_ram_flip(const char *name, int bit);
 int tb_ram_width(const char *name);
 
+/* LINK TIME PROBES of the throughput test: the ingress stream of a TLP on the
+ * TX pins, and the cause of an idle TX cycle (see cps_order.c) */
+int cm_stream_of(int port, int dw0, int dw1, int dw2);
+int cm_idle_cause(int port, int busy_streams, int room_vc0_ph, int room_vc0_pd, int room_vc0_nph, int room_vc0_npd,
+                  int room_vc0_cplh, int room_vc0_cpld, int room_vc1_ph, int room_vc1_pd, int room_vc1_nph,
+                  int room_vc1_npd, int room_vc1_cplh, int room_vc1_cpld);
+
 /* END OF TEST */
 int cm_outstanding(int port);
 int cm_expected_alloc(int port, int vc, int fc_type);

@@ -184,4 +184,28 @@ package cps_model_pkg;
     input int attr
   );
 
+  // LINK TIME PROBES
+  import "DPI-C" function int cm_stream_of(
+    input int port,
+    input int dw0,
+    input int dw1,
+    input int dw2
+  );
+  import "DPI-C" function int cm_idle_cause(
+    input int port,
+    input int busy_streams,
+    input int room_vc0_ph,
+    input int room_vc0_pd,
+    input int room_vc0_nph,
+    input int room_vc0_npd,
+    input int room_vc0_cplh,
+    input int room_vc0_cpld,
+    input int room_vc1_ph,
+    input int room_vc1_pd,
+    input int room_vc1_nph,
+    input int room_vc1_npd,
+    input int room_vc1_cplh,
+    input int room_vc1_cpld
+  );
+
 endpackage

@@ -295,3 +295,65 @@ int cm_exp_match(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_
   describe_miss(port, dw, ndw, why, why_size);
   return 1;
 }
+
+/* LINK TIME PROBES */
+/* Ingress stream (2 * ingress + VC) of the first TLP expected at port whose
+ * first three dwords are these, or -1 */
+int cm_stream_of(int port, int dw0, int dw1, int dw2) {
+  for (int i = 0; i < cm.nexp; i++) {
+    const cm_exp_t *exp = cm.exp[i];
+    if (exp->src < 0) continue;
+    for (int j = 0; j < exp->nopt; j++) {
+      const cm_option_t *option = &exp->opt[j];
+      if (option->port == port && option->ndw >= 3 && option->dw[0] == (uint32_t)dw0 &&
+          option->dw[1] == (uint32_t)dw1 && option->dw[2] == (uint32_t)dw2)
+        return 2 * exp->src + exp->vc;
+    }
+  }
+  return -1;
+}
+
+/* Credits that the TLP expected at port needs from the partner, checked against room[vc * 6 + type] */
+static int partner_allows(const cm_exp_t *exp, int port, const int *room) {
+  cps_tlp_t tlp;
+  int hdr_type = 2 * exp->cls;
+  for (int j = 0; j < exp->nopt; j++) {
+    if (exp->opt[j].port != port) continue;
+    if (cps_tlp_decode(exp->opt[j].dw, exp->opt[j].ndw, &tlp) != 0) return 1;
+    return room[6 * exp->vc + hdr_type] >= 1 && room[6 * exp->vc + hdr_type + 1] >= cps_tlp_data_credits(&tlp);
+  }
+  return 1;
+}
+
+/* Why egress port is idle, as far as the received TLPs tell: 0 nothing
+ * received for it, 1 every TLP for it is held by the partner's credits or by
+ * an earlier TLP it may not pass, 2 the TLPs that could go come from ingress
+ * streams in busy_streams (bit 2 * ingress + VC), 3 one could go from a free
+ * stream. */
+int cm_idle_cause(int port, int busy_streams, int room_vc0_ph, int room_vc0_pd, int room_vc0_nph, int room_vc0_npd,
+                  int room_vc0_cplh, int room_vc0_cpld, int room_vc1_ph, int room_vc1_pd, int room_vc1_nph,
+                  int room_vc1_npd, int room_vc1_cplh, int room_vc1_cpld) {
+  const int room[12] = {room_vc0_ph, room_vc0_pd, room_vc0_nph, room_vc0_npd, room_vc0_cplh, room_vc0_cpld,
+                        room_vc1_ph, room_vc1_pd, room_vc1_nph, room_vc1_npd, room_vc1_cplh, room_vc1_cpld};
+  const cm_exp_t *waiting[256];
+  int count = 0, eligible = 0;
+
+  for (int i = 0; i < cm.nexp && count < 256; i++) {
+    const cm_exp_t *exp = cm.exp[i];
+    if (exp->src >= 0 && cm_exp_counted(exp) && surely_leaves_at(exp, port)) waiting[count++] = exp;
+  }
+  if (!count) return 0;
+  for (int i = 0; i < count; i++) {
+    const cm_exp_t *exp = waiting[i];
+    int held = !partner_allows(exp, port, room);
+    for (int k = 0; k < count && !held; k++) {
+      const cm_exp_t *earlier = waiting[k];
+      held = earlier != exp && earlier->src == exp->src && earlier->vc == exp->vc && earlier->src_seq < exp->src_seq &&
+             must_not_pass(exp, earlier);
+    }
+    if (held) continue;
+    eligible = 1;
+    if (!((busy_streams >> (2 * exp->src + exp->vc)) & 1)) return 3;
+  }
+  return eligible ? 2 : 1;
+}
