@@ -419,7 +419,8 @@ module tb_tests
   endfunction
 
   // Every draw has its own statement, so the order of draws is fixed
-  function automatic tlp_t random_tlp(inout longint unsigned state, input int source, input int dest, input int mix);
+  function automatic tlp_t random_tlp(inout longint unsigned state, input int source, input int dest, input int mix,
+                                      input int wanted_class = -1);
     /*verilator no_inline_task*/
     tlp_t tlp;
     int choice;
@@ -445,6 +446,7 @@ module tb_tests
     flag = rnd_chance(state, 50);
     value = int'(rnd_next(state));
     if (mix == MIX_THROUGHPUT) begin
+      if (wanted_class >= 0) variant = wanted_class;
       address = pick_addr(state, dest, space, 512);
       address[8:0] = 0;
       case (variant)
@@ -498,7 +500,19 @@ module tb_tests
     return tlp;
   endfunction
 
-  // Keeps every source's queue topped up until traffic_stop, or until each has sent its count
+  // An int index of a per-port array leaves its upper bits unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int queued_of_class(input int port, input int kind);
+    int count;
+    count = 0;
+    for (int index = 0; index < rx_queue[port].size(); index++) if (class_of(rx_queue[port][index]) == kind) count++;
+    return count;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Keeps every source's queue topped up until traffic_stop, or until each has sent its count.
+  // The throughput mix keeps depth TLPs of each class waiting, so that a class held by credit
+  // never leaves the partner without another class to send.
   task automatic traffic(input int mix, input int count, input int depth);
     int sent [NUM_PORTS];
     bit more;
@@ -508,12 +522,24 @@ module tb_tests
       @(negedge clk);
       more = 1'b0;
       for (int port = 0; port < NUM_PORTS; port++) begin
-        while (link_up[port] && !source_quiet[port] && rx_queue[port].size() < depth &&
-               (count == 0 || sent[port] < count)) begin
-          int dest;
-          dest = permuted ? permutation[port] : pick_dest(rng_state[TEST_STREAM], port);
-          send(port, random_tlp(rng_state[TEST_STREAM], port, dest, mix));
-          sent[port]++;
+        if (mix == MIX_THROUGHPUT) begin
+          for (int kind = CLASS_P; kind <= CLASS_CPL; kind++) begin
+            while (link_up[port] && !source_quiet[port] && queued_of_class(port, kind) < depth &&
+                   (count == 0 || sent[port] < count)) begin
+              int dest;
+              dest = permuted ? permutation[port] : pick_dest(rng_state[TEST_STREAM], port);
+              send(port, random_tlp(rng_state[TEST_STREAM], port, dest, mix, kind));
+              sent[port]++;
+            end
+          end
+        end else begin
+          while (link_up[port] && !source_quiet[port] && rx_queue[port].size() < depth &&
+                 (count == 0 || sent[port] < count)) begin
+            int dest;
+            dest = permuted ? permutation[port] : pick_dest(rng_state[TEST_STREAM], port);
+            send(port, random_tlp(rng_state[TEST_STREAM], port, dest, mix));
+            sent[port]++;
+          end
         end
         if (count == 0 || sent[port] < count) more = 1'b1;
       end
@@ -1930,86 +1956,6 @@ module tb_tests
     $display("RESULT latency_mean_cycles=%0.1f over %0d TLPs", real'(total) / count, count);
   endtask
 
-  // THROUGHPUT: full random load of 512-byte writes, reads and completions
-  // A random cyclic permutation has no fixed point, so no port sends to itself
-  // An int index of a per-port array leaves its upper bits unread
-  /* verilator lint_off UNUSEDSIGNAL */
-  function automatic void draw_permutation();
-    for (int port = 0; port < NUM_PORTS; port++) permutation[port] = port;
-    for (int port = NUM_PORTS - 1; port > 0; port--) begin
-      int other;
-      int held;
-      other = rnd_range(TEST_STREAM, 0, port - 1);
-      held = permutation[port];
-      permutation[port] = permutation[other];
-      permutation[other] = held;
-    end
-  endfunction
-  /* verilator lint_on UNUSEDSIGNAL */
-
-  task automatic measure(input string name, input int window);
-    longint bytes_start[NUM_PORTS];
-    longint offered_start[NUM_PORTS];
-    longint start;
-    real lowest;
-    int lowest_port;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      bytes_start[port]   = tx_link_bytes[port];
-      offered_start[port] = rx_link_bytes[port];
-    end
-    start = cycle;
-    repeat (window) @(negedge clk);
-    lowest = 1000.0;
-    lowest_port = 0;
-    for (int port = 0; port < NUM_PORTS; port++) begin
-      real percent;
-      percent = 100.0 * real'(tx_link_bytes[port] - bytes_start[port]) * 1000.0 /
-          (real'(cycle - start) * LINK_MILLIBYTES);
-      $display("RESULT %s_pct=%0.1f egress=%0d", name, percent, port);
-      $display(
-          "STAT %s ingress %0d offered %0.1f %%", name, port,
-          100.0 * real'(rx_link_bytes[port] - offered_start[port]) * 1000.0 / (real'(cycle - start) * LINK_MILLIBYTES));
-      if (percent > 101.0) tb_error($sformatf("egress %0d carried %0.1f %% of its link's capacity", port, percent));
-      if (percent < lowest) begin
-        lowest = percent;
-        lowest_port = port;
-      end
-    end
-    $display("RESULT %s_min_pct=%0.1f egress=%0d", name, lowest, lowest_port);
-    if (name == "throughput_uniform" && lowest < 90.0) begin
-      tb_error($sformatf("throughput %0.1f %% at egress %0d, target 90 %%", lowest, lowest_port));
-    end
-  endtask
-
-  // The pass mark applies to destinations drawn independently for each TLP,
-  // which is full random load. Destinations that form a permutation, redrawn
-  // every 2000 cycles, offer every egress its full load at all times, and
-  // that figure is reported for information.
-  task automatic test_throughput();
-    int window;
-    if (!$value$plusargs("WINDOW=%d", window)) window = 20000;
-    traffic_stop = 1'b0;
-    permuted = 1'b0;
-    fork
-      traffic(MIX_THROUGHPUT, 0, 4);
-    join_none
-    repeat (4000) @(negedge clk);
-    measure("throughput_uniform", window);
-    draw_permutation();
-    permuted = 1'b1;
-    repeat (2000) @(negedge clk);
-    fork
-      begin
-        while (!traffic_stop) begin
-          repeat (2000) @(negedge clk);
-          draw_permutation();
-        end
-      end
-    join_none
-    measure("throughput", window);
-    stop_traffic();
-  endtask
-
 `include "tb_tests_sched.svh"
 `include "tb_tests_power.svh"
 `include "tb_tests_flush.svh"
@@ -2017,6 +1963,7 @@ module tb_tests
 `include "tb_tests_match.svh"
 `include "tb_tests_mut.svh"
 `include "tb_tests_msg.svh"
+`include "tb_tests_tput.svh"
 
   // Link partner credits are taken at link up, so they are set before the bring-up
   function automatic void setup_test();
@@ -2059,6 +2006,7 @@ module tb_tests
     setup_match_test();
     setup_error_test();
     setup_msg_test();
+    setup_tput_test();
   endfunction
 
   task automatic run_test();
@@ -2116,6 +2064,10 @@ module tb_tests
       "err_msg": test_err_msg();
       "intx": test_intx();
       "pme_gather": test_pme_gather();
+      "dr16_stream_busy": test_dr16_stream_busy();
+      "bounded_wait": test_bounded_wait();
+      "credit_one_nph": test_credit_one_nph();
+      "overflow_b2b": test_overflow_b2b();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask

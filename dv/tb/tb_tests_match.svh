@@ -674,8 +674,11 @@
     end
   endtask
 
-  // M8 SPREAD: one ingress sends to every idle egress in turn, or to one; its rate is for information
+  // M8 SPREAD: one ingress sends to every idle egress in turn, or to one
+  // The egresses together must carry 90 % of what port 0's pins can offer, which is its link
+  // rate, or one TLP a beat where a TLP takes less link time than its beats.
   localparam int SPREAD_WINDOW = 20000;
+  localparam real SPREAD_TARGET_PCT = 90.0;
 
   // kind 0: 64-byte writes, 1: one-dword reads
   task automatic spread_phase(input int kind, input bit spread, input string name);
@@ -685,6 +688,9 @@
     longint bytes;
     int dest;
     int count;
+    int tlp_dw;
+    int pin_millibytes;
+    real carried;
     dest = 0;
     count = 0;
     bytes_start = 0;
@@ -706,9 +712,19 @@
     end
     bytes = -bytes_start;
     for (int port = 1; port < NUM_PORTS; port++) bytes += tx_link_bytes[port];
+    tlp_dw = (kind == 0) ? 3 + 16 : 3;
+    pin_millibytes = 1000 * (4 * tlp_dw + FRAME_BYTES) / ((tlp_dw + BEAT_DW - 1) / BEAT_DW);
+    if (pin_millibytes > LINK_MILLIBYTES) pin_millibytes = LINK_MILLIBYTES;
+    carried = 100.0 * real'(bytes) * 1000.0 / (real'(SPREAD_WINDOW) * pin_millibytes);
     $display("RESULT %s_pct=%0.1f of port 0's link, counted with 8 bytes a TLP, offered %0.1f", name,
              100.0 * real'(bytes) * 1000.0 / (real'(SPREAD_WINDOW) * LINK_MILLIBYTES),
              100.0 * real'(rx_link_bytes[0] - offered_start) * 1000.0 / (real'(SPREAD_WINDOW) * LINK_MILLIBYTES));
+    $display("RESULT %s_pin_pct=%0.1f of what port 0's pins can offer (%0.2f bytes a cycle)", name, carried,
+             real'(pin_millibytes) / 1000.0);
+    if (carried < SPREAD_TARGET_PCT) begin
+      tb_error($sformatf("%s: the egresses carried %0.1f %% of what port 0 can offer, target %0.0f %%", name, carried,
+                         SPREAD_TARGET_PCT));
+    end
     wait_quiet();
   endtask
 
