@@ -60,9 +60,12 @@ resets           core reset, upstream and downstream link-down and Secondary
                  APB access in the first cycle after each
 latency          single TLPs with idle queues; fails above 14 cycles
 throughput       every port offers 512-byte writes, reads and completions to
-                 destinations drawn per TLP; fails below 90 % of the link's
-                 TLP capacity at any egress; destinations forming a
-                 permutation are measured too, for information
+                 destinations drawn per TLP, two of each class always
+                 waiting; once every ingress buffer has been full and
+                 10,000 cycles have passed, fails below 90 % of the link's
+                 TLP capacity at any egress over 100,000 cycles; then
+                 destinations forming a permutation, 20,000 cycles for
+                 information (see Throughput)
 power            ports 0 and 1 send each other the random mix while every
                  other port exchanges one write and then stays idle; fails
                  when an idle port is not in L1 within IDLE_TIME plus 32
@@ -283,8 +286,8 @@ buffer's register file by name through VPI, with the instance path and word
 layout of the microarchitecture notes, and tells the model that the TLP may
 be dropped or nullified but must not leave good. A test fails when a word it
 needs is missing, so it cannot pass without corrupting anything. The idle
-times of ``m1_slow_cut`` and the rates of ``m8_spread`` are reported for
-information, as the specification gives no figure for them.
+times of ``m1_slow_cut`` are reported for information, as the specification
+gives no figure for them.
 
 ================== ==========================================================
 test               stimulus
@@ -328,7 +331,116 @@ m7_idle_stream     port 1 sends only to egress 3, one 128-byte write at a
                    (review M7)
 m8_spread          port 0 alone sends 64-byte writes in turn to ports 1 to 3,
                    then to port 1 only, then one-dword reads in turn, 20,000
-                   cycles each (review M8)
+                   cycles each; the egresses together must carry 90 % of
+                   what port 0's pins can offer, which is the link rate or,
+                   for a TLP with less link time than its beats, one TLP a
+                   beat (the reads in the large build, 67.7 % of the link)
+                   (review M8)
+================== ==========================================================
+
+Throughput and matching cases
+-----------------------------
+
+The link partners pace their TLPs at the Gen4 link rate (29.53 bytes a cycle
+at x8, 14.77 at x4) and count the 8 bytes of STP token and LCRC that every
+TLP carries at 16 GT/s. ``throughput`` counts the same 8 bytes in what each
+egress carried and divides by the link rate over its window, so a figure of
+100 % is a link that never idles.
+
+A partner transmits by the ordering rules of a PCI Express transmitter. Its
+TLPs wait in arrival order, and it starts the first one that the switch's
+credits allow and that may pass every TLP ahead of it on its VC:
+
+- a posted request or a completion passes a non-posted request;
+- a posted request passes a completion;
+- only a posted request or a completion with RO passes a posted request;
+- TLPs of one class keep their order.
+
+Under full load two TLPs of each class wait at every partner, so a class held
+by the switch's credits never leaves the link idle. The scoreboard checks the
+switch against the specification's ordering table, in the order in which the
+TLPs crossed the RX pins, and that table allows every pass above.
+
+``throughput`` loads every port for at least 10,000 cycles and until the
+first TLP of every partner has waited for the switch's credit, which shows
+that its ingress buffer was full. It then measures 100,000 cycles, about
+5,400 maximum TLPs per egress in the large build. Every cycle of the window
+in which an egress link is up and takes beats but no beat is offered is
+counted against one cause. The causes are judged from the pins and the
+model's waiting TLPs, so they are approximate: the model knows a TLP from its
+eop at the ingress, and an ingress stream counts as busy while one of its
+TLPs is on the pins of another egress.
+
+======================= ======================================================
+cause                   the egress is idle and
+======================= ======================================================
+nothing queued          no TLP for it has been received whole
+held                    every TLP received for it waits for the partner's
+                        credit, or behind an earlier TLP of its ingress and VC
+                        that it may not pass
+streams busy            the TLPs that could go come only from ingress streams
+                        that are sending to another egress
+matched, not delivering it is inside a TLP, or a TLP could go from a free
+                        stream
+======================= ======================================================
+
+The table gives each egress's share of the link carried and its idle
+cycles by cause, in percent of the 100,000-cycle window, for seed 1 of each
+build. No TLP was held by the partners' credits, which the default partner
+credits and credit loop never exhaust, and the oldest waiting TLP of a stream
+is never held by ordering, so the held column is empty under this load.
+
+======= ======= ======== ====== =============== ===== ============= ========
+build   egress  carried  idle   nothing queued  held  streams busy  matched
+======= ======= ======== ====== =============== ===== ============= ========
+large   0       96.5     3.20   0.30            0.00  0.74          2.16
+large   1       94.7     4.99   0.82            0.00  1.57          2.59
+large   2       97.0     2.71   0.17            0.00  0.53          2.00
+large   3       94.6     5.15   0.61            0.00  1.52          3.02
+large   4       92.4     7.32   1.16            0.00  3.03          3.13
+large   5       94.8     4.91   0.55            0.00  1.83          2.53
+large   6       94.2     5.52   0.57            0.00  2.16          2.79
+large   7       95.0     4.76   0.49            0.00  1.69          2.58
+small   0       96.7     3.53   1.54            0.00  1.01          0.99
+small   1       96.9     3.33   1.35            0.00  1.02          0.96
+small   2       92.7     7.69   3.97            0.00  2.48          1.24
+small   3       94.2     6.22   3.11            0.00  1.82          1.29
+======= ======= ======== ====== =============== ===== ============= ========
+
+================== ==========================================================
+test               stimulus
+================== ==========================================================
+dr16_stream_busy   egress 3 (2 in the small build) has a 100 ns protected
+                   slot every 2 us naming ingress 6 (0) and TC6; ingress 1
+                   holds a 512-byte write to egress 5 (3) and then a one-dword
+                   read to egress 3 (2), each behind its partner's credit; the
+                   write's credit is given 4 to 43 cycles before a slot and
+                   the read's one cycle later, so the read becomes eligible
+                   while its stream sends the write; the slot's VC1 write,
+                   queued 250 ns ahead, must start within 8 cycles of the
+                   slot's first cycle, and the model checks that the read
+                   overlaps no slot (review DR16)
+bounded_wait       ingress 1 sends one-dword reads to three egresses (2 to 4,
+                   or 0, 2 and 3 in the small build), three at a time, while
+                   every other port keeps those egresses loaded with 512-byte
+                   writes; each read must leave within the bound after its
+                   first beat. The specification gives no bound yet, so the
+                   test takes it from ``+WAIT_BOUND`` and otherwise uses 32
+                   maximum TLPs of the egress link's time (576 cycles large,
+                   1,152 small), the starvation bound of ``m7_idle_stream``
+credit_one_nph     port 1's partner advertises one NPH credit and port 2's
+                   the 32 data credits of one 512-byte write on both VCs;
+                   every other port sends them writes, reads and completions,
+                   two of each class waiting; each of the two egresses must
+                   carry every class in each of eight 4,000-cycle intervals,
+                   and no partner credit is overrun
+overflow_b2b       a VC1 read from port 1 held for egress 3, whose partner
+                   gives no VC1 NPH credit, leaves port 1 one VC1 NPH credit;
+                   two one-dword VC1 reads then begin on consecutive cycles;
+                   the second is a Receiver Overflow, must not leave, and sets
+                   bit 17 of function 1's uncorrectable status, as the model
+                   predicts on the read; the held read leaves once its credit
+                   is given
 ================== ==========================================================
 
 Parity error tests

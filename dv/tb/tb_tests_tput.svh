@@ -213,7 +213,7 @@
   localparam int BUSY_SLOT_NS = 100;
   localparam int BUSY_GAP_NS = 1900;
   localparam int BUSY_FIRST_LEAD = 4;  // cycles from the write's credit to the slot, swept upwards
-  localparam int BUSY_ROUNDS = 24;
+  localparam int BUSY_ROUNDS = 40;
 
   task automatic busy_round(input int round, input int lead, inout longint worst);
     tlp_t write;
