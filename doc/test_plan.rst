@@ -414,7 +414,7 @@ dr16_stream_busy   egress 3 (2 in the small build) has a 100 ns protected
                    slot every 2 us naming ingress 6 (0) and TC6; ingress 1
                    holds a 512-byte write to egress 5 (3) and then a one-dword
                    read to egress 3 (2), each behind its partner's credit; the
-                   write's credit is given 4 to 43 cycles before a slot and
+                   write's credit is given 4 to 67 cycles before a slot and
                    the read's one cycle later, so the read becomes eligible
                    while its stream sends the write; the slot's VC1 write,
                    queued 250 ns ahead, must start within 8 cycles of the

@@ -68,12 +68,16 @@
     while (idle_watch) begin
       @(negedge clk);
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (tx_link_idle[port]) idle_cycles[port][idle_cause(port)]++;
+        int cause;
+        if (!tx_link_idle[port]) continue;
+        cause = idle_cause(port);
+        idle_cycles[port][cause] += 1;
       end
       if (cycle % 64 == 0) begin
         held_samples++;
         for (int port = 0; port < NUM_PORTS; port++)
-          held_sum[port] += longint'(credits_held(port, FC_PD) + credits_held(port, FC_NPD) + credits_held(port, FC_CPLD));
+          held_sum[port] += longint'(credits_held(port, int'(FC_PD)) + credits_held(port, int'(FC_NPD)) +
+                                     credits_held(port, int'(FC_CPLD)));
       end
     end
   endtask
@@ -102,8 +106,8 @@
       offered_start[port] = rx_link_bytes[port];
       passed_start[port] = rx_passed[port];
       $display("STAT %s ingress %0d holds %0d PH, %0d NPH, %0d CplH and %0d PD, %0d CplD credits at the start", name,
-               port, credits_held(port, FC_PH), credits_held(port, FC_NPH), credits_held(port, FC_CPLH),
-               credits_held(port, FC_PD), credits_held(port, FC_CPLD));
+               port, credits_held(port, int'(FC_PH)), credits_held(port, int'(FC_NPH)), credits_held(port, int'(FC_CPLH)),
+               credits_held(port, int'(FC_PD)), credits_held(port, int'(FC_CPLD)));
     end
     start = cycle;
     if (classify) begin
@@ -135,8 +139,8 @@
             idle_cycles[port][IDLE_BUSY], idle_cycles[port][IDLE_MATCHED]);
         $display("STAT %s ingress %0d holds %0.1f data credits on average, %0d advertised", name, port,
                  real'(held_sum[port]) / real'((held_samples == 0) ? 1 : held_samples),
-                 advertised(0, FC_PD) + advertised(0, FC_NPD) + advertised(0, FC_CPLD) + advertised(1, FC_PD) +
-                     advertised(1, FC_NPD) + advertised(1, FC_CPLD));
+                 advertised(0, int'(FC_PD)) + advertised(0, int'(FC_NPD)) + advertised(0, int'(FC_CPLD)) +
+                     advertised(1, int'(FC_PD)) + advertised(1, int'(FC_NPD)) + advertised(1, int'(FC_CPLD)));
       end
       if (percent > 101.0) tb_error($sformatf("egress %0d carried %0.1f %% of its link's capacity", port, percent));
       if (percent < lowest) begin
@@ -213,7 +217,7 @@
   localparam int BUSY_SLOT_NS = 100;
   localparam int BUSY_GAP_NS = 1900;
   localparam int BUSY_FIRST_LEAD = 4;  // cycles from the write's credit to the slot, swept upwards
-  localparam int BUSY_ROUNDS = 40;
+  localparam int BUSY_ROUNDS = 64;
 
   task automatic busy_round(input int round, input int lead, inout longint worst);
     tlp_t write;
@@ -498,9 +502,9 @@
     send_expect(B2B_SOURCE, B2B_HELD_EGRESS, held);
     wait_taken(B2B_SOURCE, rx_target(B2B_SOURCE), "read held for VC1 credit");
     repeat (100) @(negedge clk);
-    if (advertised(1, int'(FC_NPH)) - credits_held_vc(B2B_SOURCE, 1, FC_NPH) != 1) begin
+    if (advertised(1, int'(FC_NPH)) - credits_held_vc(B2B_SOURCE, 1, int'(FC_NPH)) != 1) begin
       tb_error($sformatf("port %0d has %0d VC1 NPH credits left, the case needs exactly 1", B2B_SOURCE,
-                         advertised(1, int'(FC_NPH)) - credits_held_vc(B2B_SOURCE, 1, FC_NPH)));
+                         advertised(1, int'(FC_NPH)) - credits_held_vc(B2B_SOURCE, 1, int'(FC_NPH))));
     end
 
     // Without pacing the second read's first beat follows the first read's at once
