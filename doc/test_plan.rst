@@ -407,6 +407,25 @@ small   2       92.7     7.69   3.97            0.00  2.48          1.24
 small   3       94.2     6.22   3.11            0.00  1.82          1.29
 ======= ======= ======== ====== =============== ===== ============= ========
 
+The lowest egress of ``throughput`` over seeds 1 to 3, and the seed of
+``make test`` for the large build, was as follows. Over 100,000 cycles it
+still moves by about two points from seed to seed, so a spread under one
+point needs a window several times longer. We kept 100,000 cycles for the
+run time, which was 5 to 16 minutes for the large build and 1.5 to 5 minutes
+for the small one on the shared machine.
+
+======= ====== ================== ======
+build   seed   lowest egress      egress
+======= ====== ================== ======
+large   1      92.4 %             4
+large   2      94.3 %             7
+large   3      92.6 %             4
+large   11     93.4 %             4
+small   1      92.7 %             2
+small   2      94.6 %             0
+small   3      SMALL3
+======= ====== ================== ======
+
 ================== ==========================================================
 test               stimulus
 ================== ==========================================================

@@ -75,9 +75,11 @@
       end
       if (cycle % 64 == 0) begin
         held_samples++;
-        for (int port = 0; port < NUM_PORTS; port++)
-          held_sum[port] += longint'(credits_held(port, int'(FC_PD)) + credits_held(port, int'(FC_NPD)) +
-                                     credits_held(port, int'(FC_CPLD)));
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          held_sum[port] += longint'(credits_held(port, int'(FC_PD)));
+          held_sum[port] += longint'(credits_held(port, int'(FC_NPD)));
+          held_sum[port] += longint'(credits_held(port, int'(FC_CPLD)));
+        end
       end
     end
   endtask
@@ -280,7 +282,7 @@
     end
     if (tx_log[BUSY_READ_EGRESS][found].sop_cycle - slot_cycle > worst)
       worst = tx_log[BUSY_READ_EGRESS][found].sop_cycle - slot_cycle;
-    if (tx_log[BUSY_READ_EGRESS][found].sop_cycle - slot_cycle > JITTER_TARGET) begin
+    if (tx_log[BUSY_READ_EGRESS][found].sop_cycle - slot_cycle > longint'(JITTER_TARGET)) begin
       tb_error($sformatf(
                "round %0d: the slot's VC1 write started %0d cycles into its slot, the read's credit came %0d cycles before the slot, target %0d",
                round, tx_log[BUSY_READ_EGRESS][found].sop_cycle - slot_cycle, lead - 1, JITTER_TARGET));
@@ -300,7 +302,7 @@
     $display("RESULT dr16_stream_busy_start_max_cycles=%0d after the slot's first cycle, target %0d", worst,
              JITTER_TARGET);
     check_arrivals("TLP of the busy stream case");
-    sched_results("dr16_stream_busy", BUSY_ROUNDS);
+    sched_results("dr16_stream_busy", longint'(BUSY_ROUNDS));
   endtask
 
   // BOUNDED WAIT: a stream whose heads for three egresses always meet grants of other streams
