@@ -409,10 +409,12 @@ small   3       94.2     6.22   3.11            0.00  1.82          1.29
 
 The lowest egress of ``throughput`` over seeds 1 to 3, and the seed of
 ``make test`` for the large build, was as follows. Over 100,000 cycles it
-still moves by about two points from seed to seed, so a spread under one
+still moves by up to three points from seed to seed, so a spread under one
 point needs a window several times longer. We kept 100,000 cycles for the
 run time, which was 5 to 16 minutes for the large build and 1.5 to 5 minutes
-for the small one on the shared machine.
+for the small one on the shared machine. The small build's seed 3 took 45
+minutes, because the simulator restarted its run at a slower level after an
+internal fault of its own.
 
 ======= ====== ================== ======
 build   seed   lowest egress      egress
@@ -423,7 +425,7 @@ large   3      92.6 %             4
 large   11     93.4 %             4
 small   1      92.7 %             2
 small   2      94.6 %             0
-small   3      SMALL3
+small   3      91.8 %             0
 ======= ====== ================== ======
 
 ================== ==========================================================
