@@ -4,6 +4,8 @@ rtl/rx/cps_rx_checker.sv
 rtl/rx/cps_rx_bind.sv
 rtl/buf/cps_buf_checker.sv
 rtl/buf/cps_buf_bind.sv
+rtl/buf/cps_buf_free_checker.sv
+rtl/buf/cps_buf_free_bind.sv
 rtl/tx/cps_tx_checker.sv
 rtl/tx/cps_tx_bind.sv
 rtl/xbar/cps_xbar_checker.sv
@@ -20,5 +22,7 @@ rtl/cfg/cps_cfg_vendor_checker.sv
 rtl/cfg/cps_cfg_vendor_bind.sv
 rtl/ord/cps_ord_checker.sv
 rtl/ord/cps_ord_bind.sv
+rtl/ord/cps_ord_pass_checker.sv
+rtl/ord/cps_ord_pass_bind.sv
 rtl/pm/cps_pm_checker.sv
 rtl/pm/cps_pm_bind.sv

@@ -19,5 +19,7 @@ rtl/buf/cps_buf_vc.sv
 rtl/buf/cps_buf.sv
 rtl/buf/cps_buf_checker.sv
 rtl/buf/cps_buf_bind.sv
+rtl/buf/cps_buf_free_checker.sv
+rtl/buf/cps_buf_free_bind.sv
 dv/unit/buf/ram_deep_harness.sv
 dv/unit/buf/cps_buf_tb.sv

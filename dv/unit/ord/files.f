@@ -7,4 +7,6 @@ rtl/ord/cps_ord_vc.sv
 rtl/ord/cps_ord.sv
 rtl/ord/cps_ord_checker.sv
 rtl/ord/cps_ord_bind.sv
+rtl/ord/cps_ord_pass_checker.sv
+rtl/ord/cps_ord_pass_bind.sv
 dv/unit/ord/tb.sv
