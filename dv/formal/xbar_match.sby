@@ -1,0 +1,16 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D CPS_BUILD_SMALL --top formal_xbar_match cps_pkg.sv cps_stream_if.sv cps_xbar_stream.sv xbar_match.sv
+prep -top formal_xbar_match
+
+[files]
+../../rtl/common/cps_pkg.sv
+../../rtl/if/cps_stream_if.sv
+../../rtl/xbar/cps_xbar_stream.sv
+xbar_match.sv
