@@ -23,7 +23,8 @@ module cps_ord_pass_checker
   // Each queued TLP keeps the set of older posted TLPs to its egress and TC
   // that it may not pass: all of them, unless it is a completion with RO, or
   // it carries IDO and the posted TLP another ID. A posted TLP leaves the sets
-  // when it is dequeued, sent or killed. Broadcasts are not tracked here. The
+  // when it is dequeued, sent or killed, and an entry that is enqueued again
+  // holds a new TLP in any case. Broadcasts are not tracked here. The
   // assertions are single clocked expressions so that the formal harness
   // proves these very lines.
   bit reset_seen = 1'b0;
@@ -67,6 +68,7 @@ module cps_ord_pass_checker
       enq_ahead[entry] = posted_left[entry] && entry_egress[entry] == enq_desc.egress && entry_tc[entry] == enq_desc.tc
           && !(enq_desc.cls == CLS_CPL && enq_desc.ro) && !(enq_desc.ido && entry_id[entry] != enq_desc.id);
     end
+    enq_ahead[enq_index] = 1'b0;
     if (enq_desc.cls == CLS_P) enq_ahead = '0;
   end
 
@@ -83,6 +85,7 @@ module cps_ord_pass_checker
       queued_posted <= posted_left;
       for (int entry = 0; entry < ENTRIES; entry++) begin
         ahead[entry] <= ahead[entry] & ~posted_gone;
+        if (enq_table) ahead[entry][enq_index] <= 1'b0;
       end
       if (enq_table) begin
         queued_posted[enq_index] <= enq_desc.cls == CLS_P;
