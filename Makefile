@@ -70,31 +70,93 @@ $(RESULTS)/unit.%.result:
 	  > $(OUT)/unit/$*.log 2>&1; dv/result.sh $$? $@ $(OUT)/unit/$*.log
 
 # VERILATOR
-# The top-level testbench is built once per build and every test starts from
-# random register values. Results go to a folder of their own for each seed.
+# Each testbench is built once per build, with line, branch and user coverage,
+# and every run starts from random register values. Results and coverage data
+# go to a folder of their own for each seed.
 TESTS ?= $(TOP_TESTS)
 VLT_JOBS ?= 2
 VLT_DIR := $(OUT)/vlt
 VLT_BIN := $(VLT_DIR)/obj/tb_top
 VLT_RESULTS := $(VLT_DIR)/seed$(SEED)
-VLT_FLAGS := --binary --vpi --assert --x-assign unique --x-initial unique -j $(VLT_JOBS) -CFLAGS -O0
+VLT_COMMON := --assert --x-assign unique --x-initial unique --coverage-line --coverage-user \
+  rtl/lint/waivers.vlt dv/tb/waivers.vlt dv/tb/coverage.vlt
 VLT_INPUTS := $(wildcard rtl/*.f rtl/*/*.sv rtl/lint/waivers.vlt dv/tb/* dv/model/*.sv dv/model/*.h) $(MODEL_C)
+VLT_RUN = +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(VLT_RESULTS)/$(1).dat
+
+# The test module is a C++ file of about 20 MB that the compiler cannot
+# optimize in reasonable time, so it alone is compiled at -O0.
+VLT_TEST_MODULE_O0 := '--eval=Vtb_top_tb_tests%.o: private OPT_FAST = -O0'
 
 vlt-build: $(VLT_BIN)
 
 vlt-test: $(addprefix $(VLT_RESULTS)/vlt.,$(addsuffix .result,$(TESTS)))
 	@dv/summary.sh $(VLT_RESULTS) $(KNOWN_ISSUES)
 
+vlt-unit: $(addprefix $(VLT_RESULTS)/vlt.unit.,$(addsuffix .result,$(UNIT_TESTS)))
+
 $(VLT_BIN): $(VLT_INPUTS)
 	@mkdir -p $(VLT_DIR)
 	@echo "VERILATOR $(BUILD) build, log $(VLT_DIR)/build.log"
-	@verilator $(VLT_FLAGS) --top-module tb_top -Mdir $(VLT_DIR)/obj -o tb_top rtl/lint/waivers.vlt dv/tb/waivers.vlt $(SIM_SOURCES) \
-	  > $(VLT_DIR)/build.log 2>&1 || { tail -n 40 $(VLT_DIR)/build.log; exit 1; }
+	@{ verilator $(VLT_COMMON) --cc --exe --main --timing --vpi -j $(VLT_JOBS) dv/tb/public.vlt --top-module tb_top \
+	  -Mdir $(VLT_DIR)/obj -o tb_top $(SIM_SOURCES) && \
+	  make -C $(VLT_DIR)/obj -f Vtb_top.mk -j $(VLT_JOBS) $(VLT_TEST_MODULE_O0); } > $(VLT_DIR)/build.log 2>&1 \
+	  || { tail -n 40 $(VLT_DIR)/build.log; exit 1; }
 
 $(VLT_RESULTS)/vlt.%.result: $(VLT_BIN)
 	@mkdir -p $(VLT_RESULTS)
-	@$(VLT_BIN) +TEST=$* +SEED=$(SEED) +verilator+seed+$(SEED) +verilator+rand+reset+2 > $(VLT_RESULTS)/$*.log 2>&1; \
+	@rm -f $(VLT_RESULTS)/$*.dat
+	@$(VLT_BIN) +TEST=$* +SEED=$(SEED) $(call VLT_RUN,$*) > $(VLT_RESULTS)/$*.log 2>&1; \
 	  dv/result.sh $$? $@ $(VLT_RESULTS)/$*.log; grep -h '^RESULT' $(VLT_RESULTS)/$*.log || true
+
+# Unit testbenches, one job each, since several build at once
+$(VLT_DIR)/unit.%/tb: $(VLT_INPUTS) $(wildcard dv/unit/*/*)
+	@mkdir -p $(VLT_DIR)/unit.$*
+	@verilator $(VLT_COMMON) --binary --timescale 1ns/1ps $(BUILD_DEFINE) --top-module $(call unit_top,$*) -Mdir $(VLT_DIR)/unit.$* -o tb \
+	  -f $(call unit_list,$*) > $(VLT_DIR)/unit.$*.log 2>&1 || { tail -n 40 $(VLT_DIR)/unit.$*.log; exit 1; }
+
+$(VLT_RESULTS)/vlt.unit.%.result: $(VLT_DIR)/unit.%/tb
+	@mkdir -p $(VLT_RESULTS)
+	@rm -f $(VLT_RESULTS)/unit.$*.dat
+	@$(VLT_DIR)/unit.$*/tb +seed=$(SEED) $(call VLT_RUN,unit.$*) > $(VLT_RESULTS)/unit.$*.log 2>&1; \
+	  dv/result.sh $$? $@ $(VLT_RESULTS)/unit.$*.log
+
+# COVERAGE
+# Both builds with their CI seeds; every exclusion is in dv/coverage/exclusions.tsv
+CI_SEED_small := 1
+CI_SEED_large := 11
+COVERAGE_DIR := $(OUT)/coverage
+
+.PHONY: coverage vlt-unit vlt-cover $(addprefix coverage-,$(BUILDS))
+coverage: $(addprefix coverage-,$(BUILDS))
+
+$(addprefix coverage-,$(BUILDS)): coverage-%:
+	@$(MAKE) --no-print-directory vlt-cover BUILD=$* SEED=$(CI_SEED_$*)
+
+# A failed run fails the target after the report, and so does a missed
+# target or cover point that the known-issues list does not name.
+vlt-cover: vlt-unit $(addprefix $(VLT_RESULTS)/vlt.,$(addsuffix .result,$(TOP_TESTS)))
+	@mkdir -p $(COVERAGE_DIR)
+	@rm -f $(COVERAGE_DIR)/merged.dat
+	@dv/summary.sh $(VLT_RESULTS) $(KNOWN_ISSUES); runs=$$?; \
+	  verilator_coverage --write $(COVERAGE_DIR)/merged.dat $(VLT_RESULTS)/*.dat > $(COVERAGE_DIR)/merge.log 2>&1 \
+	  || { cat $(COVERAGE_DIR)/merge.log; exit 2; }; \
+	  dv/coverage/report.py --build $(BUILD) --data $(COVERAGE_DIR)/merged.dat --results $(VLT_RESULTS) \
+	  --exclusions dv/coverage/exclusions.tsv --known $(KNOWN_ISSUES) --out $(COVERAGE_DIR) && exit $$runs
+
+# FORMAL
+# Each proof has its own folder; an undecided or failed proof fails the target
+FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+FORMAL_DIR := build/formal
+
+.PHONY: formal
+formal: $(addprefix $(FORMAL_DIR)/,$(addsuffix .status,$(FORMAL_PROOFS)))
+	@dv/formal/summary.sh $^
+
+$(FORMAL_DIR)/%.status: dv/formal/%.sby $(wildcard dv/formal/*.sv rtl/*/*.sv)
+	@mkdir -p $(FORMAL_DIR)
+	@cd dv/formal && sby -f -d ../../$(FORMAL_DIR)/$* $*.sby > ../../$(FORMAL_DIR)/$*.log 2>&1; \
+	  echo $$? > ../../$@; grep -h 'DONE\|summary: .*returned' ../../$(FORMAL_DIR)/$*.log || tail -n 5 ../../$(FORMAL_DIR)/$*.log
+
 # SYNTHESIS, outside CI
 # Slow corner of the ASAP7 platform, regular threshold, with the SRAM and
 # register-file macros last because the first library sets the units.
