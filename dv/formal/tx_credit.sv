@@ -1,0 +1,194 @@
+// Proof harness of the egress credit counters against a link partner that returns only what it was sent.
+module formal_tx_credit
+  import cps_pkg::*;
+(
+    input logic clk,
+    input logic link_up,
+    input logic vc1_en,
+
+    // ACCEPTS AND TLP ENDS
+    input logic               acc_valid,
+    input logic               acc_vc,
+    input cls_e               acc_cls,
+    input logic [ DCRD_W-1:0] acc_dcrd,
+    input logic [BEATS_W-1:0] acc_beats,
+    input logic               tlp_end,
+
+    // PARTNER
+    input logic [NUM_VC-1:0][NUM_CLS-1:0]      start_hdr,   // initial header credits, halved below
+    input logic [NUM_VC-1:0][NUM_CLS-1:0][9:0] start_data,
+    input logic [NUM_VC-1:0][NUM_CLS-1:0]      return_hdr,
+    input logic [NUM_VC-1:0][NUM_CLS-1:0][3:0] return_data,
+    input logic [NUM_VC-1:0][NUM_FC_TYPES-1:0] infinite
+);
+  localparam logic [FC_HDR_W-1:0] HDR_HALF = FC_HDR_W'(1 << (FC_HDR_W - 1));
+
+  // Reset in the first cycle only
+  logic rst_n = 1'b0;
+
+  always_ff @(posedge clk) rst_n <= 1'b1;
+
+  // PARTNER MODEL
+  // Limits start at most half the counter range when the link comes up and
+  // grow only by credits of TLPs that were charged and not yet returned.
+  logic [NUM_VC-1:0][NUM_CLS-1:0][ FC_HDR_W-1:0] hdr_limit;
+  logic [NUM_VC-1:0][NUM_CLS-1:0][FC_DATA_W-1:0] data_limit;
+  logic [NUM_VC-1:0][NUM_CLS-1:0][   FC_HDR_W:0] hdr_held;  // charged and not returned
+  logic [NUM_VC-1:0][NUM_CLS-1:0][  FC_DATA_W:0] data_held;
+  logic [NUM_VC-1:0][NUM_CLS-1:0][ FC_HDR_W-1:0] hdr_start;
+  logic [NUM_VC-1:0][NUM_CLS-1:0][FC_DATA_W-1:0] data_start;
+  logic [NUM_VC-1:0][NUM_FC_TYPES-1:0]           inf_q;
+  logic                                          link_was_up;
+  logic                                          live;
+  logic                                          charge_en;
+  logic                                          charge;
+  logic                                          acc_link_vc;
+
+  always_ff @(posedge clk) begin
+    live        <= rst_n && link_up;
+    charge_en   <= rst_n && live && link_up;
+    link_was_up <= rst_n && link_up;
+  end
+
+  assign acc_link_vc = acc_vc & vc1_en;
+  assign charge = acc_valid && charge_en && link_up;
+
+  always_ff @(posedge clk) begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      for (int cls = 0; cls < NUM_CLS; cls++) begin
+        logic charged;
+        logic returned_hdr;
+        logic [3:0] returned_data;
+        charged = charge && acc_link_vc == 1'(vc) && acc_cls == cls_e'(cls);
+        returned_hdr = return_hdr[vc][cls] && hdr_held[vc][cls] != '0;
+        returned_data = (FC_DATA_W + 1)'(return_data[vc][cls]) <= data_held[vc][cls] ? return_data[vc][cls] : '0;
+        if (!rst_n || !link_up) begin
+          hdr_limit[vc][cls]  <= start_hdr[vc][cls] ? HDR_HALF : FC_HDR_W'(1);
+          data_limit[vc][cls] <= FC_DATA_W'(start_data[vc][cls]);
+          hdr_start[vc][cls]  <= start_hdr[vc][cls] ? HDR_HALF : FC_HDR_W'(1);
+          data_start[vc][cls] <= FC_DATA_W'(start_data[vc][cls]);
+          hdr_held[vc][cls]   <= '0;
+          data_held[vc][cls]  <= '0;
+        end else begin
+          hdr_limit[vc][cls]  <= hdr_limit[vc][cls] + FC_HDR_W'(returned_hdr);
+          data_limit[vc][cls] <= data_limit[vc][cls] + FC_DATA_W'(returned_data);
+          hdr_held[vc][cls]   <= hdr_held[vc][cls] + (FC_HDR_W + 1)'(charged) - (FC_HDR_W + 1)'(returned_hdr);
+          data_held[vc][cls]  <= data_held[vc][cls] + (FC_DATA_W + 1)'(charged ? acc_dcrd : '0)
+              - (FC_DATA_W + 1)'(returned_data);
+        end
+      end
+    end
+    if (!rst_n || !link_up) inf_q <= infinite;
+  end
+
+  // DESIGN
+  cps_credit_if crd ();
+
+  logic               pending_none;
+  logic               head_charged;
+  logic               head_vc;
+  cls_e               head_cls;
+  logic [ DCRD_W-1:0] head_dcrd;
+  logic [BEATS_W-1:0] head_beats;
+
+  logic [NUM_VC-1:0][ FC_HDR_W-1:0] fc_ph;
+  logic [NUM_VC-1:0][FC_DATA_W-1:0] fc_pd;
+  logic [NUM_VC-1:0][ FC_HDR_W-1:0] fc_nph;
+  logic [NUM_VC-1:0][FC_DATA_W-1:0] fc_npd;
+  logic [NUM_VC-1:0][ FC_HDR_W-1:0] fc_cplh;
+  logic [NUM_VC-1:0][FC_DATA_W-1:0] fc_cpld;
+
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_limit
+    assign fc_ph[vc]   = hdr_limit[vc][CLS_P];
+    assign fc_nph[vc]  = hdr_limit[vc][CLS_NP];
+    assign fc_cplh[vc] = hdr_limit[vc][CLS_CPL];
+    assign fc_pd[vc]   = data_limit[vc][CLS_P];
+    assign fc_npd[vc]  = data_limit[vc][CLS_NP];
+    assign fc_cpld[vc] = data_limit[vc][CLS_CPL];
+  end
+
+  cps_tx_credit #(
+      .PENDING_TLPS(2)
+  ) u_credit (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .link_up     (link_up),
+      .vc1_en      (vc1_en),
+      .acc_valid   (acc_valid),
+      .acc_vc      (acc_vc),
+      .acc_cls     (acc_cls),
+      .acc_dcrd    (acc_dcrd),
+      .acc_beats   (acc_beats),
+      .tlp_end     (tlp_end),
+      .pending_none(pending_none),
+      .head_charged(head_charged),
+      .head_vc     (head_vc),
+      .head_cls    (head_cls),
+      .head_dcrd   (head_dcrd),
+      .head_beats  (head_beats),
+      .give_valid  (1'b0),
+      .give_vc     (1'b0),
+      .give_cls    (CLS_P),
+      .give_dcrd   ('0),
+      .fc_ph       (fc_ph),
+      .fc_pd       (fc_pd),
+      .fc_nph      (fc_nph),
+      .fc_npd      (fc_npd),
+      .fc_cplh     (fc_cplh),
+      .fc_cpld     (fc_cpld),
+      .fc_inf      (inf_q),
+      .crd         (crd)
+  );
+
+  // SCHEDULER CONTRACT
+  // One accept a cycle, only where the registered report covers it, and
+  // only ends of accepted TLPs.
+  logic [HCRD_W-1:0] report_hdr;
+  logic [DCRD_W-1:0] report_data;
+
+  assign report_hdr  = crd.hdr_avail[acc_vc][acc_cls];
+  assign report_data = crd.data_avail[acc_vc][acc_cls];
+
+  u_accept_covered :
+  assume property (@(posedge clk) !rst_n || !acc_valid || (acc_cls != 2'd3 && report_hdr != '0 && acc_dcrd <= report_data));
+  u_end_accepted :
+  assume property (@(posedge clk) !rst_n || !tlp_end || !pending_none);
+  u_vc_map_fixed :
+  assume property (@(posedge clk) !rst_n || !link_was_up || vc1_en == $past(vc1_en));
+
+  // INVARIANTS that make the proof inductive: the design's live flags and
+  // counters agree with the partner model
+  a_live_agrees :
+  assert property (@(posedge clk) !rst_n || u_credit.crd_live == live && u_credit.charge_en == charge_en);
+
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_agree
+    for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
+      a_hdr_agrees :
+      assert property (@(posedge clk) !rst_n
+          || FC_HDR_W'(hdr_limit[vc][cls] - u_credit.hdr_used[vc][cls]) == FC_HDR_W'(hdr_start[vc][cls] - FC_HDR_W'(hdr_held[vc][cls])));
+      a_data_agrees :
+      assert property (@(posedge clk) !rst_n
+          || FC_DATA_W'(data_limit[vc][cls] - u_credit.data_used[vc][cls])
+          == FC_DATA_W'(data_start[vc][cls] - FC_DATA_W'(data_held[vc][cls])));
+    end
+  end
+
+  // PROPERTIES
+  // What the partner was sent and has not returned never exceeds what it
+  // advertised at link up, so its limit is never passed.
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
+    for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
+      localparam fc_type_e HdrType = cls == 0 ? FC_PH : cls == 1 ? FC_NPH : FC_CPLH;
+      localparam fc_type_e DataType = cls == 0 ? FC_PD : cls == 1 ? FC_NPD : FC_CPLD;
+
+      a_hdr_within_limit :
+      assert property (@(posedge clk) !rst_n || !link_up || !link_was_up || inf_q[vc][HdrType]
+          || hdr_held[vc][cls] <= (FC_HDR_W + 1)'(hdr_start[vc][cls]));
+
+      a_data_within_limit :
+      assert property (@(posedge clk) !rst_n || !link_up || !link_was_up || inf_q[vc][DataType]
+          || data_held[vc][cls] <= (FC_DATA_W + 1)'(data_start[vc][cls]));
+    end
+  end
+
+endmodule
