@@ -46,6 +46,10 @@ module cps_ord_pass_checker
   logic      [ENTRIES-1:0]          posted_left;
   logic      [ENTRIES-1:0]          enq_ahead;
 
+  // Only some descriptor fields and the entry bits of this VC's range are needed
+  logic unused_inputs;
+  assign unused_inputs = ^{enq_desc, enq_entry};
+
   assign check_on = reset_seen && rst_n;
   assign deq_entry = head_entry[deq_egress][deq_cls][IDX_W-1:0];
   assign enq_index = enq_entry[IDX_W-1:0];
