@@ -357,8 +357,8 @@ every test, not only these.
 Every assertion in the corrupted port's ingress buffer is switched off from
 the corruption of a stored ingress word until the TLP has gone, because the
 buffer checker asserts good lane parity at the stream output, which is the
-error under test. The RAM words are reached through VPI, which the Verilator
-build does not open, so ``par_ram`` runs in the simulator only.
+error under test. The RAM words are reached through VPI in both simulators.
+
 Error, message and interrupt tests
 ----------------------------------
 
@@ -531,47 +531,141 @@ cfg_func the ERR_COR, ERR_NONFATAL and ERR_FATAL that two functions send
 Verilator runs
 --------------
 
-The top-level testbench also runs under Verilator, which will measure line and
-branch coverage. ``make vlt-test BUILD=small|large SEED=n TESTS="smoke random"``
-builds the testbench once per build in ``build/<build>/vlt`` and runs the
-listed tests (all top-level tests if ``TESTS`` is not given). ``VLT_JOBS``
-sets the number of compile jobs, which is also the number of pieces the model
-is cut into. We compile the model at ``-O0``. The table below was measured
-when the testbench was smaller, and ``-O1`` was then the choice. Since the
-parity, message and matching tests were added, the test module alone is a
-C++ file of 22 MB in the large build, and at ``-O1`` one job had not
-finished it after 55 minutes. At ``-O0`` the whole ``make vlt-test`` with
-``smoke`` and ``random`` took 4.5 minutes (small) and 8.2 minutes (large)
-with three jobs each.
+Every top-level test and every unit test also runs under Verilator, which
+measures coverage. Each testbench is built once per build in
+``build/<build>/vlt``, with line, branch and user coverage, and every test
+runs from that binary. ``make coverage`` builds and runs all of them in both
+builds with the CI seeds (1 small, 11 large). ``make vlt-test BUILD=small|large
+SEED=n TESTS="smoke random"`` runs chosen top-level tests (all if ``TESTS`` is
+not given), and ``make vlt-unit`` the unit tests. ``VLT_JOBS`` sets the compile
+jobs of the top-level testbench.
 
-============ ============================ ================================
-C++ level    compile CPU time, one job    ``random``, small, seed 1
-============ ============================ ================================
-``-Os``      7.2 min (small)              3.1 s
-``-O1``      3.1 min (small), 6.3 min     3.5 s
-             (large)
-``-O0``      1.5 min (small)              20.8 s
-============ ============================ ================================
-
-The model runs on one thread. With ``--threads 2`` the build took as long and
-``random`` ran eight times slower on our shared machine.
+The test module is a C++ file of about 20 MB. The compiler had not finished
+it at ``-O1`` after 55 minutes, so that file alone is compiled at ``-O0`` and
+the rest of the model at Verilator's own ``-Os``. The model runs on one
+thread, because ``--threads 2`` built as slowly and ran eight times slower on
+our shared machine.
 
 Every register and every variable without an initializer starts from a random
 value drawn from ``SEED``, and the test itself is seeded with ``SEED`` too, so
-a failure is repeated by the same command. Each run's log and result file go
-to ``build/<build>/vlt/seed<n>``, and the same summary counts them against the
-known-issues list under the names ``vlt.<test>``. CI runs ``smoke`` and
-``random`` in both builds, with the two builds compiled at the same time.
+a failure is repeated by the same command. Each run's log, result and
+coverage data go to ``build/<build>/vlt/seed<n>``, and the same summary counts
+them against the known-issues list under the names ``vlt.<test>`` and
+``vlt.unit.<test>``.
 
-These runs leave out the following:
+The power test and the RAM corruption tests (``par_ram``,
+``egress_ram_header``) find design signals by name through VPI. The
+testbench's ``dv/tb/public.vlt`` marks exactly those signals public in the
+Verilator build (the word arrays of the RAM models, the first-cell table of
+the ingress store and the data-register enables of the power test), so the
+same calls work in both simulators and every top-level test runs in both.
 
-- The unit testbenches, which run in the simulator only.
-- Coverage itself, which is not collected yet.
+These runs differ from the simulator's in the following:
+
 - The first error stops a test, where the simulator counts errors to the end.
 - The macro models' unknown read data after a write becomes a random value,
   so an access that reads it is caught only by the scoreboards.
 - Verilator accepts the sequence operators ``or``, ``within`` and ``[->n]``
   without checking them. No checker uses them today.
+- Verilator ignores the scope of ``$assertoff``, so while ``par_ram`` holds a
+  corrupted word in an ingress store, every assertion of the design is off,
+  not only those of that port's buffer.
+
+Coverage
+--------
+
+``make coverage`` merges the data of every Verilator run of a build with
+``verilator_coverage`` and writes ``build/<build>/coverage/report.txt``, with
+each RTL file's line and branch points and the hits of every cover point, and
+``missed.txt`` with the lines of the points never reached. Verilator counts a
+line point for each block of statements, including each case item, and a
+branch point for each arm of an ``if``. Only files under ``rtl/`` count. The
+target is 90 % of the line points and 90 % of the branch points in each
+build.
+
+The points of the files in ``dv/coverage/exclusions.tsv`` are left out, each
+with its reason there. Today these are the checkers and their bind files, the
+simulation models of the SRAM and register-file macros and the behavioural
+model of the clock gate. No line of the synthesized RTL is excluded.
+
+The target fails when a run that passed left no data, when the merged data
+is missing or cannot be read, when a run fails that the known-issues list
+does not name, or when a figure is below 90 % or a cover point is never hit
+and the list has no ``coverage.<build>`` or ``cover.<point>`` entry for it.
+
+The cover points are bins of one covergroup (``dv/tb/tb_cover.sv``), sampled
+on every clock edge out of reset from the design's own signals. The first
+five are the corner cases of the specification. Verilator's
+``get_coverage()`` returns 0, so the hits are read from the coverage data.
+The ``cover property`` statements of the checkers are reported beside them
+for information.
+
+============================ ===================================================
+cover point                  event
+============================ ===================================================
+``swap_straddle``            a slot table swap on an egress while its pins are
+                             inside a TLP of 128 dwords of payload
+``posted_pass_starved``      a posted TLP dequeued while the non-posted head to
+                             the same egress has no older posted TLP left and
+                             waits for header credit
+``window_rewrite_in_flight`` a write to a bridge's bus numbers, I/O, memory or
+                             prefetchable window while its egress buffer holds
+                             beats
+``l1_before_slot``           a port whose idle time has run out with L1 enabled,
+                             held out of L1 by a protected slot
+``hdr_err_after_cut``        a header parity error at the crossbar input on a
+                             TLP granted before it was stored
+``nullify_after_cut``        an ingress TLP nullified after it was linked for
+                             cut-through
+``bcast_copy``               a broadcast copy dequeued
+``contain``                  an ingress port contained after a header error
+``flush_ur``                 a UR completion requested for a flushed request
+``egress_full``              the crossbar holding a beat because an egress
+                             buffer is full
+============================ ===================================================
+
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on the harnesses in ``dv/formal``, one folder
+of results each in ``build/formal``. Every harness resets the unit in its
+first cycle, leaves every other input free except for the rules stated
+below, and proves the assertions of the bound checkers or the ones written
+beside them, at small sizes set through parameters. Only a proof that sby
+ends with PASS counts. A failed or undecided proof fails the target.
+
+============== ============== ==================================================== ======================= ========================
+harness        unit           property                                             size                    engine and result
+============== ============== ==================================================== ======================= ========================
+``buf_free``   cps_buf_free   every index is on the free list or held by one user  4 indices               abc pdr, unbounded
+                              (``cps_buf_free_checker``)
+``ord_vc``     cps_ord_vc     no request or completion is eligible or dispatched   2 entries, 2 egresses,  abc pdr, unbounded
+                              ahead of an older posted TLP of its TC that it may   no broadcasts
+                              not pass (``cps_ord_pass_checker``)
+``xbar_match`` cps_xbar_stream each stream accepts at most one egress, only one    2 streams, small build  smtbmc, k-induction,
+                              that granted it, and each egress is accepted by at                           depth 4
+                              most one stream
+``tx_credit``  cps_tx_credit  credits sent and not returned never exceed what the  2 pending TLPs          smtbmc, see below
+                              partner advertised at link up
+============== ============== ==================================================== ======================= ========================
+
+The harnesses keep to the units' contracts:
+
+- ``buf_free``: a user pops only from a non-empty list, gives back only
+  indices it holds, and rewinds to the mark only while none of the indices
+  popped since the mark has come back. The checker asserts these rules in
+  simulation, where the ingress store is the user.
+- ``ord_vc``: a queue model stands in for the VOQ, each queue in enqueue
+  order, and dequeues a head only after it has been eligible. Killed heads and
+  broadcasts are left out.
+- ``xbar_match``: each egress's grant names one stream, as ``cps_xbar`` wires
+  them. The property holds in every state, so k-induction proves it at once.
+- ``tx_credit``: one accept a cycle, only where the registered report covers
+  it, and no give-back of nullified TLPs. The partner returns only credits of
+  TLPs it was sent.
+
+The crossbar's progress bound (every eligible head accepted within a bound)
+is not proved, because the specification does not yet give the bound.
 
 Mutation testing
 ----------------

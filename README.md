@@ -64,7 +64,9 @@ contracts, the design review, the ordering model notes and the test plan.
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net, no read past an array's end, no unknown reaching two-state logic |
 | `make test BUILD=small` | unit and top-level tests of the small build, seed 1 |
 | `make test BUILD=large SEED=11` | the same for the large build, seed 11 |
-| `make vlt-test BUILD=small TESTS="smoke random"` | top-level tests under Verilator from random register values |
+| `make coverage` | every top-level and unit test of both builds under Verilator, with line, branch and cover point coverage |
+| `make vlt-test BUILD=small TESTS="smoke random"` | chosen top-level tests under Verilator from random register values |
+| `make formal` | SymbiYosys proofs of ordering, free-list ownership, matching and partner credits at small sizes |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv`, each row on its own copy of the tree |
 | `make synth BUILD=small` | synthesis at the slow ASAP7 corner with the SRAM and register-file macros (outside CI) |
 | `make synth-check BUILD=small` | port delays and an independent timing of the netlist with OpenSTA (outside CI) |
@@ -72,10 +74,22 @@ contracts, the design review, the ordering model notes and the test plan.
 | `make model` | Murphi models of the ordering protocol (outside CI, needs rumur) |
 
 The test command of CI is `.ci/run`, which installs its Python packages and
-runs `make lint`, `make elab`, both builds' `make test`, `make vlt-test` with
-`smoke` and `random` in both builds, and `make mutants`. The file lists are
-`rtl/cps_large.f` and `rtl/cps_small.f`. The team's tool commands and their
-versions are kept in `tools/` (see the Tools notes there).
+runs `make lint`, `make elab`, `make formal`, both builds' `make test`,
+`make coverage` and `make mutants`, and prints the time of each step. The file
+lists are `rtl/cps_large.f` and `rtl/cps_small.f`. The team's tool commands and
+their versions are kept in `tools/` (see the Tools notes there).
+
+## Checks
+
+| check | what it measures | make target |
+| --- | --- | --- |
+| lint | Verilator `-Wall` and slang on both builds, every waiver with a reason | `make lint` |
+| elaboration | no latch, combinational loop, undriven or multiply driven net in synthesis | `make elab` |
+| tests | unit and top-level tests against the reference model, with every checker's assertions | `make test` |
+| Verilator runs | the same tests under Verilator, each testbench built once per build | `make coverage`, `make vlt-test` |
+| coverage | line and branch coverage of the RTL over all tests of a build (target 90 %), and the test plan's cover points | `make coverage` |
+| formal | posted ordering, free-list ownership, one-to-one matching and partner credits, proved at small sizes | `make formal` |
+| mutants | the 30 planted faults of the mutant table, each against its test | `make mutants` |
 
 The large build, at about 1.4 million cells, is meant to go through the
 router unit by unit from the same `syn/config.mk` and SDC. That flow is not
@@ -179,8 +193,7 @@ fail `make test`. The list below also holds what is not built or not run.
   covers a header error on a TLP of the local source, containment kept
   through a hot reset, counter saturation or an injection rearmed over an
   armed one. The tests that corrupt RAM words (`par_ram`,
-  `egress_ram_header`) reach them through VPI and run in the simulator
-  only, and they switch off the ingress buffer checker's lane parity
+  `egress_ram_header`) switch off the ingress buffer checker's lane parity
   assertion for the port while the corrupted TLP is in the switch.
 - Messages: the ports that a PME_Turn_Off waits for are sampled when it is
   queued at the upstream port, a few cycles after its pins, and the count
@@ -191,11 +204,17 @@ fail `make test`. The list below also holds what is not built or not run.
   equivalent (`dv/mutants/prove.py`). Two are waived, one because it
   changes only an elaboration check and one because it is a reset value
   that no request can read (reasons in `dv/mutants/waivers.tsv`).
-- Coverage and formal proofs are not set up. Under Verilator only `smoke`
-  and `random` run in CI, and the other top tests have not been run there
-  since the schedule, power and flush tests were added. The power test and
-  the RAM corruption tests find their signals by name through VPI, and the
-  Verilator build makes none visible to them.
+- Coverage (`make coverage`): FIGURES_PENDING
+- Formal proofs (`make formal`) run at small sizes only: the free list at
+  four indices, the ordering VC at two entries and two egresses without
+  broadcasts or killed heads, the crossbar matching at two streams, and the
+  egress credits without the give-back of nullified TLPs. The ingress
+  store's own use of its free lists (the walker of killed TLPs) is checked
+  only in simulation. The crossbar's progress bound is not proved, because
+  the specification gives no bound yet.
+- Under Verilator, `$assertoff` ignores its scope, so `par_ram` switches
+  off every assertion of the design, not only the corrupted port's buffer
+  checker, while a corrupted word is held.
 - The reference model cannot tell a lost TLP from one that may have
   overflowed the receive buffer. The testbench's own check of
   CREDITS_ALLOCATED catches such a loss at the end of a test.
