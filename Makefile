@@ -84,8 +84,10 @@ VLT_INPUTS := $(wildcard rtl/*.f rtl/*/*.sv rtl/lint/waivers.vlt dv/tb/* dv/mode
 VLT_RUN = +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(VLT_RESULTS)/$(1).dat
 
 # The test module is a C++ file of about 20 MB that the compiler cannot
-# optimize in reasonable time, so it alone is compiled at -O0.
-VLT_TEST_MODULE_O0 := '--eval=Vtb_top_tb_tests%.o: private OPT_FAST = -O0'
+# optimize in reasonable time, so it alone is compiled at -O0, and without
+# the precompiled header, which the compiler refuses at another level.
+VLT_TEST_MODULE_O0 := '--eval=Vtb_top_tb_tests%.o: private OPT_FAST = -O0' \
+  '--eval=Vtb_top_tb_tests%.o: private VK_PCH_I_FAST ='
 
 vlt-build: $(VLT_BIN)
 
