@@ -1,6 +1,7 @@
 [options]
-mode prove
-depth 4
+mode bmc
+depth 16
+timeout 1800
 
 [engines]
 smtbmc bitwuzla

@@ -173,6 +173,29 @@ module formal_tx_credit
     end
   end
 
+  // The registered report never offers more than the partner has left,
+  // because limits only grow and it was computed from this cycle's counters
+  for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_report
+    for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
+      localparam fc_type_e HdrType = cls == 0 ? FC_PH : cls == 1 ? FC_NPH : FC_CPLH;
+      localparam fc_type_e DataType = cls == 0 ? FC_PD : cls == 1 ? FC_NPD : FC_CPLD;
+      logic                 link_vc;
+      logic [ FC_HDR_W:0] hdr_free;
+      logic [FC_DATA_W:0] data_free;
+
+      assign link_vc = 1'(vc) & vc1_en;
+      assign hdr_free = (FC_HDR_W + 1)'(hdr_start[link_vc][cls]) - hdr_held[link_vc][cls];
+      assign data_free = (FC_DATA_W + 1)'(data_start[link_vc][cls]) - data_held[link_vc][cls];
+
+      a_hdr_report :
+      assert property (@(posedge clk) !rst_n || !charge_en || !link_up || inf_q[link_vc][HdrType]
+          || (FC_HDR_W + 1)'(crd.hdr_avail[vc][cls]) <= hdr_free);
+      a_data_report :
+      assert property (@(posedge clk) !rst_n || !charge_en || !link_up || inf_q[link_vc][DataType]
+          || (FC_DATA_W + 1)'(crd.data_avail[vc][cls]) <= data_free);
+    end
+  end
+
   // PROPERTIES
   // What the partner was sent and has not returned never exceeds what it
   // advertised at link up, so its limit is never passed.
@@ -182,11 +205,11 @@ module formal_tx_credit
       localparam fc_type_e DataType = cls == 0 ? FC_PD : cls == 1 ? FC_NPD : FC_CPLD;
 
       a_hdr_within_limit :
-      assert property (@(posedge clk) !rst_n || !link_up || !link_was_up || inf_q[vc][HdrType]
+      assert property (@(posedge clk) !rst_n || inf_q[vc][HdrType]
           || hdr_held[vc][cls] <= (FC_HDR_W + 1)'(hdr_start[vc][cls]));
 
       a_data_within_limit :
-      assert property (@(posedge clk) !rst_n || !link_up || !link_was_up || inf_q[vc][DataType]
+      assert property (@(posedge clk) !rst_n || inf_q[vc][DataType]
           || data_held[vc][cls] <= (FC_DATA_W + 1)'(data_start[vc][cls]));
     end
   end
