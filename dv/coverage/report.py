@@ -135,10 +135,20 @@ def main():
         fail("no cover points in the data")
     problems = 0
     for name in sorted(bins):
-        point = name.split(".", 1)[-1]
+        parts = name.split(".")
+        point = parts[1] if len(parts) == 3 else name
         state = "hit" if bins[name] else ("missed, known issue" if f"cover.{point}" in known else "MISSED")
         problems += state == "MISSED"
         report.append(f"RESULT cover {args.build} {point} {bins[name]} {state}")
+
+    # The checkers' cover properties, for information
+    properties = {}
+    for fields, count in points:
+        if fields.get("t") == "user":
+            name = f"{Path(fields.get('f', '')).stem}.{fields.get('o', '')}"
+            properties[name] = properties.get(name, 0) + count
+    for name in sorted(properties):
+        report.append(f"cover property {name} {properties[name]}")
 
     below = line_pct < TARGET or branch_pct < TARGET
     if below:
