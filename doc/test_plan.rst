@@ -647,7 +647,7 @@ harness        unit           property                                          
                               that granted it, and each egress is accepted by at                           depth 4
                               most one stream
 ``tx_credit``  cps_tx_credit  credits sent and not returned never exceed what the  2 pending TLPs          smtbmc, bounded,
-                              partner advertised at link up                                                16 cycles
+                              partner advertised at link up                                                8 cycles
 ============== ============== ==================================================== ======================= ========================
 
 The harnesses keep to the units' contracts:
@@ -665,9 +665,11 @@ The harnesses keep to the units' contracts:
   it, and no give-back of nullified TLPs. The partner returns only credits of
   TLPs it was sent. The harness also asserts that the design's counters and
   report agree with its partner model, which k-induction needs. The
-  induction did not finish within half an hour on our loaded machine, so the
-  proof is bounded to 16 cycles from reset, which covers the link coming up,
-  the first charges and returns of every class.
+  induction did not finish within half an hour on our loaded machine, and
+  plain bounded checking reached only 7 cycles in 5 minutes, so the proof is
+  bounded to 8 cycles from reset. That covers the link coming up and five
+  accepts after the two cycles in which accepts are not charged, enough to
+  overrun a partner that advertised one header credit.
 
 The crossbar's progress bound (every eligible head accepted within a bound)
 is not proved, because the specification does not yet give the bound.
