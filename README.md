@@ -204,7 +204,15 @@ fail `make test`. The list below also holds what is not built or not run.
   equivalent (`dv/mutants/prove.py`). Two are waived, one because it
   changes only an elaboration check and one because it is a reset value
   that no request can read (reasons in `dv/mutants/waivers.tsv`).
-- Coverage (`make coverage`): FIGURES_PENDING
+- Coverage (`make coverage`): no full run of either build has finished on
+  our loaded machine yet, so the line and branch figures against the 90 %
+  target and the hits of the cover points are not measured. Four top-level
+  tests of the small build (`smoke`, `power`, `par_ram`,
+  `egress_ram_header`) alone reached 83.3 % of the RTL's line points and
+  81.8 % of its branch points under Verilator. Of the top-level tests only
+  those four have been run under Verilator since the VPI signals were made
+  public, and the unit testbenches have been checked only to pass Verilator's
+  lint.
 - Formal proofs (`make formal`) run at small sizes only: the free list at
   four indices, the ordering VC at two entries and two egresses without
   broadcasts or killed heads, the crossbar matching at two streams, and the
