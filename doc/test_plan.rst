@@ -669,7 +669,8 @@ The harnesses keep to the units' contracts:
   plain bounded checking reached only 7 cycles in 5 minutes, so the proof is
   bounded to 8 cycles from reset. That covers the link coming up and five
   accepts after the two cycles in which accepts are not charged, enough to
-  overrun a partner that advertised one header credit.
+  overrun a partner that advertised one header credit. It passed in 28
+  minutes of wall time on that machine, close to the proof's limit.
 
 The crossbar's progress bound (every eligible head accepted within a bound)
 is not proved, because the specification does not yet give the bound.
