@@ -206,13 +206,17 @@ fail `make test`. The list below also holds what is not built or not run.
   that no request can read (reasons in `dv/mutants/waivers.tsv`).
 - Coverage (`make coverage`): no full run of either build has finished on
   our loaded machine yet, so the line and branch figures against the 90 %
-  target and the hits of the cover points are not measured. Four top-level
-  tests of the small build (`smoke`, `power`, `par_ram`,
-  `egress_ram_header`) alone reached 83.3 % of the RTL's line points and
-  81.8 % of its branch points under Verilator. Of the top-level tests only
-  those four have been run under Verilator since the VPI signals were made
-  public, and the unit testbenches have been checked only to pass Verilator's
-  lint.
+  target are not measured. Six top-level tests of the small build under
+  Verilator (`smoke`, `posted_pass`, `par_cut_through`, `window_rewrite`,
+  `l1_slot`, `sched_swap`, all passing) reached 85.1 % of the RTL's line
+  points and 82.5 % of its branch points, and hit the cover points
+  `swap_straddle`, `posted_pass_starved`, `l1_before_slot` and `contain`.
+  `window_rewrite_in_flight` was not hit by `window_rewrite`, nor
+  `hdr_err_after_cut` by `par_cut_through`, so either the tests or the
+  points' definitions miss the corner case; the other four points need the
+  tests not yet run. The other top-level tests, the large build and the
+  unit testbenches have not been run under Verilator with coverage (the
+  unit testbenches pass Verilator's lint).
 - Formal proofs (`make formal`) run at small sizes only: the free list at
   four indices, the ordering VC at two entries and two egresses without
   broadcasts or killed heads, the crossbar matching at two streams, and the
