@@ -229,9 +229,10 @@ fail `make test`. The list below also holds what is not built or not run.
   took 28 minutes on our loaded machine, close to its 30-minute limit.
 - The full `.ci/run` has not finished on our machine, which other jobs kept
   at a load of about 60 on its 8 cores. In the one run we started, `make
-  lint` took 927 s and `make elab` 53 s, and `make formal` had passed three
-  of its four proofs when we stopped. Its total time on an idle machine, and
-  on 2 cores, is not measured.
+  lint` took 927 s, `make elab` 53 s and `make formal` 1124 s with all four
+  proofs passed, and the tests and coverage were still running when we
+  stopped. Its total time on an idle machine, and on 2 cores, is not
+  measured.
 - Under Verilator, `$assertoff` ignores its scope, so `par_ram` switches
   off every assertion of the design, not only the corrupted port's buffer
   checker, while a corrupted word is held.
