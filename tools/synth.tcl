@@ -7,6 +7,7 @@ set dont_use $env(SYNTH_DONT_USE)
 set defines $env(SYNTH_DEFINES)
 set threads $env(SYNTH_THREADS)
 set units $env(SYNTH_UNITS)
+set kept_modules [expr {[info exists env(SYNTH_KEEP)] ? $env(SYNTH_KEEP) : {}}]
 
 # File lists hold one source or -f LIST a line, relative to the checkout
 proc list_sources {list_file} {
@@ -39,6 +40,10 @@ foreach pattern $dont_use {
 }
 
 # DESIGN
+# Units that are laid out one by one keep their own modules and ports.
+if {$kept_modules ne ""} {
+  set_keep_hierarchy -ports {*}$kept_modules
+}
 set rtl_options [list -top $top]
 foreach define $defines {
   lappend rtl_options -define $define
@@ -49,8 +54,10 @@ set_design_rules -same_polarity
 read_sdc $sdc
 
 # BUILD
-synthesize
+# The stages and the reference guide the equivalence check of the netlist.
+synthesize -stages $out/stages
 write_netlist $out/$top.v
+write_reference -findings $out/reference.findings $out/reference.v
 
 # REPORTS
 report_results > $out/results.rpt
@@ -69,3 +76,10 @@ report_cell_usage > $out/cells.rpt
 report_design_area > $out/area.rpt
 report_memories > $out/memories.rpt
 report_check_types -digits 1 > $out/design_rules.rpt
+
+# Enables of the clock gates, checked by the library against the rising edge
+if {[catch {report_checks -to [get_pins -hierarchical */ENA] -group_path_count 8 -format full -digits 1 > $out/clock_gates.rpt} message]} {
+  set handle [open $out/clock_gates.rpt w]
+  puts $handle "no clock gate enable timed: $message"
+  close $handle
+}

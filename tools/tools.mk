@@ -49,14 +49,23 @@ gate_tied_lint = dir=$(dir $(5))gate_tied; mkdir -p $$dir; \
   fi
 
 # SYNTHESIS
-# $(call synth_run,TOP,FILELIST,DEFINES,SDC,LIBERTY FILES,DONT USE,OUT,UNIT INSTANCES)
+# $(call synth_run,TOP,FILELIST,DEFINES,SDC,LIBERTY FILES,DONT USE,OUT,UNIT INSTANCES,KEPT MODULES)
 synth_run = SYNTH_TOP='$(1)' SYNTH_FILES='$(2)' SYNTH_DEFINES='$(3)' SYNTH_SDC='$(4)' \
-  SYNTH_LIBS='$(5)' SYNTH_DONT_USE='$(6)' SYNTH_OUT='$(7)' SYNTH_UNITS='$(8)' SYNTH_THREADS=2 \
+  SYNTH_LIBS='$(5)' SYNTH_DONT_USE='$(6)' SYNTH_OUT='$(7)' SYNTH_UNITS='$(8)' SYNTH_KEEP='$(9)' SYNTH_THREADS=3 \
   gatesyn --run-record $(7)/run.json tools/synth.tcl > $(7)/log 2>&1 \
   || { echo "gatesyn failed, see $(7)/log"; exit 1; }; \
   tools/synth_summary.py $(7) $(8) > $(7)/summary.txt; status=$$?; cat $(7)/summary.txt; exit $$status
 
 # LAYOUT
-# $(call pnr_run,CONFIG,FOLDER,NETLIST,SDC): the stock OpenROAD flow scripts on laypnr
-pnr_run = cd $(2) && CPS_NETLIST=$(3) CPS_SDC=$(4) $(MAKE) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(1) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=2
+# $(call pnr_run,CONFIG,FOLDER,NETLIST,SDC,TOP): the stock OpenROAD flow scripts on laypnr
+pnr_run = cd $(2) && CPS_NETLIST=$(3) CPS_SDC=$(4) CPS_DESIGN=$(5) $(MAKE) -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(1) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=3
+
+# NETLIST SIMULATION
+# Cell models run without their timing, from unknown values.
+SIM_NETLIST_FLAGS = -nospecify
+
+# EQUIVALENCE
+# $(call eq_run,FOLDER,TOP,REFERENCE,NETLIST,STAGES,LIBERTY FILES,CLOCK,LOG)
+# The checker runs in FOLDER, and every input lies in a folder below it.
+eq_run = tools/eqcheck_run.sh '$(1)' '$(2)' '$(3)' '$(4)' '$(5)' '$(6)' '$(7)' '$(8)'
