@@ -17,7 +17,7 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list)
 UNIT_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/unit_tests.list | cut -d' ' -f1)
 KNOWN_ISSUES := dv/tests/cases/known_issues.list
 
-.PHONY: all lint elab test vlt-build vlt-test model synth synth-check pnr mutants check-top clean \
+.PHONY: all lint elab test vlt-build vlt-test model synth synth-check pnr eqcheck netlist-test mutants check-top clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -168,13 +168,13 @@ ASAP7_SLOW := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_, \
   SEQ_RVT_SS_nldm_220123.lib INVBUF_RVT_SS_nldm_220122.lib.gz SIMPLE_RVT_SS_nldm_211120.lib.gz \
   AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz)
 ASAP7_MACROS := $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib)
-ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF* ICG*
+ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 SYNTH_OUT := $(OUT)/synth
 SYNTH_UNITS := u_rx u_buf u_ord u_tx u_tas u_xbar u_cfg u_rst
 
 synth:
 	@mkdir -p $(SYNTH_OUT)
-	$(call synth_run,cps_top,rtl/cps_files.f,$(if $(filter small,$(BUILD)),CPS_BUILD_SMALL),syn/cps_top.sdc,$(ASAP7_SLOW) $(ASAP7_MACROS),$(ASAP7_DONT_USE),$(SYNTH_OUT),$(SYNTH_UNITS))
+	$(call synth_run,cps_top,rtl/cps_files.f,CPS_ASAP7_CELLS $(if $(filter small,$(BUILD)),CPS_BUILD_SMALL),syn/cps_top.sdc,$(ASAP7_SLOW) $(ASAP7_MACROS),$(ASAP7_DONT_USE),$(SYNTH_OUT),$(SYNTH_UNITS))
 
 # Port delays and an independent timing of the netlist with OpenSTA
 synth-check:
@@ -184,13 +184,47 @@ synth-check:
 	  ! grep -q '^Warning: There' $(SYNTH_OUT)/check_ports.log && ! grep -q 'slack min INF' $(SYNTH_OUT)/check_ports.log
 
 # LAYOUT, outside CI
-# The stock OpenROAD flow from the netlist of make synth, settings in syn/config.mk
+# The stock OpenROAD flow from the netlist of make synth, settings in
+# syn/config.mk, ending with the sign-off check of its reports.
 PNR_OUT := $(OUT)/pnr
+PNR_NETLIST := $(PNR_OUT)/results/asap7/cps_top/base/6_final.v
 
 pnr:
 	@test -s $(SYNTH_OUT)/cps_top.v || { echo "no netlist: run make synth BUILD=$(BUILD) first"; exit 1; }
 	@mkdir -p $(PNR_OUT)
-	$(call pnr_run,$(CURDIR)/syn/config.mk,$(PNR_OUT),$(CURDIR)/$(SYNTH_OUT)/cps_top.v,$(CURDIR)/syn/cps_top.sdc)
+	$(call pnr_run,$(CURDIR)/syn/config.mk,$(PNR_OUT),$(CURDIR)/$(SYNTH_OUT)/cps_top.v,$(CURDIR)/syn/cps_top.sdc,cps_top)
+	@syn/pnr_check.py --clock-gates $(PNR_OUT) > $(PNR_OUT)/signoff.txt; status=$$?; cat $(PNR_OUT)/signoff.txt; exit $$status
+
+# EQUIVALENCE, outside CI
+# The routed netlist (or EQ_NETLIST, such as the synthesized one) against the
+# reference that synthesis wrote from the RTL, guided by its stages.
+EQ_NETLIST ?= $(PNR_NETLIST)
+EQ_NAME ?= $(if $(filter $(PNR_NETLIST),$(EQ_NETLIST)),routed,$(basename $(notdir $(EQ_NETLIST))))
+
+eqcheck:
+	@$(call eq_run,$(OUT),cps_top,synth/reference.v,$(patsubst $(OUT)/%,%,$(EQ_NETLIST)),synth/stages,$(ASAP7_SLOW) $(ASAP7_MACROS),clk,eqcheck/$(EQ_NAME).log)
+
+# NETLIST SIMULATION, outside CI
+# The synthesized netlist with the platform's cell models and our own macro
+# models: the top test smoke, and a reset from unknown values.
+ASAP7_CELL_MODELS := $(wildcard $(ASAP7_DIR)/verilog/stdcell/*RVT*.v) $(ASAP7_DIR)/verilog/stdcell/empty.v
+NETLIST_SOURCES = $(SIM_NETLIST_FLAGS) $(BUILD_DEFINE) rtl/common/cps_pkg.sv $(MACRO_MODELS) $(ASAP7_CELL_MODELS) \
+  $(SYNTH_OUT)/cps_top.v
+
+NETLIST_RESULTS := $(OUT)/netlist/results
+
+netlist-test: $(NETLIST_RESULTS)/netlist.smoke.result $(NETLIST_RESULTS)/netlist.reset.result
+	@dv/summary.sh $(NETLIST_RESULTS) $(KNOWN_ISSUES)
+
+$(NETLIST_RESULTS)/netlist.smoke.result: $(SYNTH_OUT)/cps_top.v
+	@mkdir -p $(NETLIST_RESULTS)
+	@$(call sim_run,$(NETLIST_SOURCES) -F $(TB_F) $(MODEL_C),tb_top,$(SEED),+TEST=smoke) > $(OUT)/netlist/smoke.log 2>&1; \
+	  dv/result.sh $$? $@ $(OUT)/netlist/smoke.log; grep -h '^RESULT' $(OUT)/netlist/smoke.log || true
+
+$(NETLIST_RESULTS)/netlist.reset.result: $(SYNTH_OUT)/cps_top.v dv/netlist/tb_netlist_reset.sv
+	@mkdir -p $(NETLIST_RESULTS)
+	@$(call sim_run,$(NETLIST_SOURCES) dv/netlist/tb_netlist_reset.sv,tb_netlist_reset,$(SEED),) > $(OUT)/netlist/reset.log 2>&1; \
+	  dv/result.sh $$? $@ $(OUT)/netlist/reset.log; grep -h '^RESULT' $(OUT)/netlist/reset.log || true
 
 # MUTANTS
 # Each row of the table runs on its own copy of the tree in build/mutants.

@@ -1,9 +1,10 @@
-export DESIGN_NAME = cps_top
+export DESIGN_NAME = $(if $(CPS_DESIGN),$(CPS_DESIGN),cps_top)
 export PLATFORM = asap7
 
-# Netlist and constraints from the Makefile's pnr target
+# Netlist, constraints and top module from the Makefile's pnr targets
 export SYNTH_NETLIST_FILES = $(CPS_NETLIST)
 export SDC_FILE = $(CPS_SDC)
+CPS_SYN_DIR := $(dir $(DESIGN_CONFIG))
 
 # MACROS
 CPS_MACROS = fakeram7_256x256 fakeram7_256x32 fakeram7_64x256 fakeram7_64x28 \
@@ -24,3 +25,11 @@ export CORE_UTILIZATION = 40
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
+
+# TIMING REPAIR
+# Hold is repaired to 20 ps over zero, because the repair times global-route
+# estimates and the sign-off figures come from the extracted routes.
+export HOLD_SLACK_MARGIN = 20
+
+# REPORTS
+export POST_FINAL_REPORT_TCL = $(CPS_SYN_DIR)signoff_report.tcl

@@ -1,0 +1,66 @@
+set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+
+# SLACK PER CORNER
+foreach corner $::env(CORNERS) {
+  puts $report "== slack $corner"
+  puts $report "setup [format %.1f [worst_slack -max -corner $corner]]"
+  puts $report "hold [format %.1f [worst_slack -min -corner $corner]]"
+  puts $report "setup_tns [format %.1f [total_negative_slack -max -corner $corner]]"
+  puts $report "hold_tns [format %.1f [total_negative_slack -min -corner $corner]]"
+}
+
+# ROUTING
+set routed 0
+set unrouted 0
+foreach net [[ord::get_db_block] getNets] {
+  if {[$net isSpecial] || [$net getSigType] in {POWER GROUND}} {
+    continue
+  }
+  if {[$net getITermCount] + [$net getBTermCount] < 2} {
+    continue
+  }
+  if {[$net getWire] eq "NULL"} {
+    incr unrouted
+  } else {
+    incr routed
+  }
+}
+puts $report "== routing"
+puts $report "routed $routed"
+puts $report "unrouted $unrouted"
+
+# AREA AND CELLS
+# Fillers and taps are left out, as in the synthesis figures.
+set block [ord::get_db_block]
+set microns [expr {double([$block getDbUnitsPerMicron])}]
+set cells 0
+set macros 0
+set area 0.0
+foreach instance [$block getInsts] {
+  set master [$instance getMaster]
+  if {[$master isFiller] || [$master getType] in {CORE_WELLTAP CORE_SPACER ENDCAP}} {
+    continue
+  }
+  if {[$master isBlock]} {
+    incr macros
+  } else {
+    incr cells
+  }
+  set area [expr {$area + [$master getWidth] * [$master getHeight] / $microns / $microns}]
+}
+puts $report "== area"
+puts $report "area [format %.1f $area]"
+puts $report "cells $cells"
+puts $report "macros $macros"
+
+# CLOCK GATE ENABLES
+set gate_enables [get_pins -quiet */ENA]
+puts $report "== clock gates"
+puts $report "gates [llength $gate_enables]"
+close $report
+if {[llength $gate_enables] > 0} {
+  foreach corner $::env(CORNERS) {
+    report_checks -path_delay min_max -corner $corner -to $gate_enables -group_path_count 1000 \
+      -format json > $::env(REPORTS_DIR)/6_clock_gates_$corner.json
+  }
+}
