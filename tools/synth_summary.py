@@ -4,6 +4,7 @@ import sys
 from pathlib import Path
 
 out = Path(sys.argv[1])
+top = sys.argv[2]
 problems = []
 
 
@@ -40,8 +41,8 @@ for line in read("cells.rpt").splitlines():
     match = re.match(r"\s*(\d+)\s+([\d.]+)\s+(fake\w+)", line)
     if match:
         macros.append((match.group(3), int(match.group(1)), float(match.group(2))))
-if "=== cps_top ===" not in read("cells.rpt"):
-    problems.append("cells.rpt has no table for cps_top")
+if f"=== {top} ===" not in read("cells.rpt"):
+    problems.append(f"cells.rpt has no table for {top}")
 
 endpoints = []
 for line in read("endpoints.rpt").splitlines():
@@ -84,7 +85,7 @@ for name in ("inputs.rpt", "outputs.rpt"):
         problems.append(f"{name} lists no path")
 
 print("  worst path from and to each unit's registers:")
-for unit in sys.argv[2:]:
+for unit in sys.argv[3:]:
     for side in ("from", "to"):
         lines = [l for l in read(f"{side}_{unit}.rpt").splitlines() if l.startswith("Endpoint")]
         if lines:

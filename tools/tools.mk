@@ -54,7 +54,7 @@ synth_run = SYNTH_TOP='$(1)' SYNTH_FILES='$(2)' SYNTH_DEFINES='$(3)' SYNTH_SDC='
   SYNTH_LIBS='$(5)' SYNTH_DONT_USE='$(6)' SYNTH_OUT='$(7)' SYNTH_UNITS='$(8)' SYNTH_KEEP='$(9)' SYNTH_THREADS=3 \
   gatesyn --run-record $(7)/run.json tools/synth.tcl > $(7)/log 2>&1 \
   || { echo "gatesyn failed, see $(7)/log"; exit 1; }; \
-  tools/synth_summary.py $(7) $(8) > $(7)/summary.txt; status=$$?; cat $(7)/summary.txt; exit $$status
+  tools/synth_summary.py $(7) $(1) $(8) > $(7)/summary.txt; status=$$?; cat $(7)/summary.txt; exit $$status
 
 # LAYOUT
 # $(call pnr_run,CONFIG,FOLDER,NETLIST,SDC,TOP): the stock OpenROAD flow scripts on laypnr
