@@ -17,7 +17,7 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list)
 UNIT_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/unit_tests.list | cut -d' ' -f1)
 KNOWN_ISSUES := dv/tests/cases/known_issues.list
 
-.PHONY: all lint elab test vlt-build vlt-test model synth synth-check pnr eqcheck netlist-test mutants check-top clean \
+.PHONY: all lint elab test vlt-build vlt-test model synth synth-check pnr eqcheck netlist-test pnr-units mutants check-top clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -169,12 +169,18 @@ ASAP7_SLOW := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_, \
   AO_RVT_SS_nldm_211120.lib.gz OA_RVT_SS_nldm_211120.lib.gz)
 ASAP7_MACROS := $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib)
 ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
-SYNTH_OUT := $(OUT)/synth
-SYNTH_UNITS := u_rx u_buf u_ord u_tx u_tas u_xbar u_cfg u_rst
+
+# With UNIT set, synth, pnr and eqcheck take that unit module alone as the
+# top, in a folder of its own.
+UNIT ?=
+TOP := $(if $(UNIT),$(UNIT),cps_top)
+FLOW_OUT := $(if $(UNIT),$(OUT)/units/$(UNIT),$(OUT))
+SYNTH_OUT := $(FLOW_OUT)/synth
+SYNTH_UNITS := $(if $(UNIT),,u_rx u_buf u_ord u_tx u_tas u_xbar u_cfg u_rst)
 
 synth:
 	@mkdir -p $(SYNTH_OUT)
-	$(call synth_run,cps_top,rtl/cps_files.f,CPS_ASAP7_CELLS $(if $(filter small,$(BUILD)),CPS_BUILD_SMALL),syn/cps_top.sdc,$(ASAP7_SLOW) $(ASAP7_MACROS),$(ASAP7_DONT_USE),$(SYNTH_OUT),$(SYNTH_UNITS))
+	$(call synth_run,$(TOP),rtl/cps_files.f,CPS_ASAP7_CELLS $(if $(filter small,$(BUILD)),CPS_BUILD_SMALL),syn/cps_top.sdc,$(ASAP7_SLOW) $(ASAP7_MACROS),$(ASAP7_DONT_USE),$(SYNTH_OUT),$(SYNTH_UNITS))
 
 # Port delays and an independent timing of the netlist with OpenSTA
 synth-check:
@@ -185,15 +191,17 @@ synth-check:
 
 # LAYOUT, outside CI
 # The stock OpenROAD flow from the netlist of make synth, settings in
-# syn/config.mk, ending with the sign-off check of its reports.
-PNR_OUT := $(OUT)/pnr
-PNR_NETLIST := $(PNR_OUT)/results/asap7/cps_top/base/6_final.v
+# syn/config.mk, ending with the sign-off check of its reports. Only the top
+# holds clock gates.
+PNR_OUT := $(FLOW_OUT)/pnr
+PNR_NETLIST := $(PNR_OUT)/results/asap7/$(TOP)/base/6_final.v
 
 pnr:
-	@test -s $(SYNTH_OUT)/cps_top.v || { echo "no netlist: run make synth BUILD=$(BUILD) first"; exit 1; }
+	@test -s $(SYNTH_OUT)/$(TOP).v || { echo "no netlist: run make synth BUILD=$(BUILD) $(if $(UNIT),UNIT=$(UNIT)) first"; exit 1; }
 	@mkdir -p $(PNR_OUT)
-	$(call pnr_run,$(CURDIR)/syn/config.mk,$(PNR_OUT),$(CURDIR)/$(SYNTH_OUT)/cps_top.v,$(CURDIR)/syn/cps_top.sdc,cps_top)
-	@syn/pnr_check.py --clock-gates $(PNR_OUT) > $(PNR_OUT)/signoff.txt; status=$$?; cat $(PNR_OUT)/signoff.txt; exit $$status
+	$(call pnr_run,$(CURDIR)/syn/config.mk,$(PNR_OUT),$(CURDIR)/$(SYNTH_OUT)/$(TOP).v,$(CURDIR)/syn/cps_top.sdc,$(TOP))
+	@syn/pnr_check.py --design $(TOP) $(if $(UNIT),,--clock-gates) $(PNR_OUT) > $(PNR_OUT)/signoff.txt; status=$$?; \
+	  cat $(PNR_OUT)/signoff.txt; exit $$status
 
 # EQUIVALENCE, outside CI
 # The routed netlist (or EQ_NETLIST, such as the synthesized one) against the
@@ -202,7 +210,23 @@ EQ_NETLIST ?= $(PNR_NETLIST)
 EQ_NAME ?= $(if $(filter $(PNR_NETLIST),$(EQ_NETLIST)),routed,$(basename $(notdir $(EQ_NETLIST))))
 
 eqcheck:
-	@$(call eq_run,$(OUT),cps_top,synth/reference.v,$(patsubst $(OUT)/%,%,$(EQ_NETLIST)),synth/stages,$(ASAP7_SLOW) $(ASAP7_MACROS),clk,eqcheck/$(EQ_NAME).log)
+	@$(call eq_run,$(FLOW_OUT),$(TOP),synth/reference.v,$(patsubst $(FLOW_OUT)/%,%,$(EQ_NETLIST)),synth/stages,$(ASAP7_SLOW) $(ASAP7_MACROS),clk,eqcheck/$(EQ_NAME).log)
+
+# UNITS, outside CI
+# Both builds are too large for one layout, so each unit is synthesized,
+# laid out and proved alone with the same config.mk and SDC. Every step runs
+# even when one before it misses (a setup miss in synthesis still leaves a
+# netlist), and the list of failed steps ends the run.
+UNITS := cps_rst cps_rx cps_buf cps_ord cps_tx cps_tas_common cps_tas_egress cps_tas cps_xbar cps_cfg \
+  cps_pm_activity cps_pm
+
+pnr-units:
+	@failed=""; for unit in $(UNITS); do \
+	  for step in synth pnr eqcheck; do \
+	    $(MAKE) --no-print-directory $$step BUILD=$(BUILD) UNIT=$$unit || failed="$$failed $$unit:$$step"; \
+	  done; \
+	done; \
+	if [ -n "$$failed" ]; then echo "units failed:$$failed"; exit 1; fi
 
 # NETLIST SIMULATION, outside CI
 # The synthesized netlist with the platform's cell models and our own macro
