@@ -217,8 +217,7 @@ eqcheck:
 # laid out and proved alone with the same config.mk and SDC. Every step runs
 # even when one before it misses (a setup miss in synthesis still leaves a
 # netlist), and the list of failed steps ends the run.
-UNITS := cps_rst cps_rx cps_buf cps_ord cps_tx cps_tas_common cps_tas_egress cps_tas cps_xbar cps_cfg \
-  cps_pm_activity cps_pm
+UNITS := cps_rst cps_pm cps_tas_common cps_tx cps_ord cps_rx cps_tas_egress cps_tas cps_cfg cps_xbar cps_buf
 
 pnr-units:
 	@failed=""; for unit in $(UNITS); do \

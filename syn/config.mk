@@ -21,7 +21,11 @@ export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
 # FLOORPLAN
-export CORE_UTILIZATION = 40
+# A unit whose pins need more edge than its cells give gets a lower
+# utilization, so that every pin finds a place (PPL-0024 gives the edge).
+CPS_PIN_BOUND = cps_ord:14
+CPS_UTILIZATION = $(patsubst $(DESIGN_NAME):%,%,$(filter $(DESIGN_NAME):%,$(CPS_PIN_BOUND)))
+export CORE_UTILIZATION = $(if $(CPS_UTILIZATION),$(CPS_UTILIZATION),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
 export PLACE_DENSITY = 0.55
