@@ -17,7 +17,7 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list)
 UNIT_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/unit_tests.list | cut -d' ' -f1)
 KNOWN_ISSUES := dv/tests/cases/known_issues.list
 
-.PHONY: all lint elab test vlt-build vlt-test model synth synth-check pnr eqcheck netlist-test pnr-units mutants check-top clean \
+.PHONY: all lint elab test vlt-build vlt-test model synth synth-check pnr pnr-units pnr-unit eqcheck eqcheck-units eqcheck-unit netlist-test mutants check-top clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -190,34 +190,17 @@ synth-check:
 	  ! grep -q '^Warning: There' $(SYNTH_OUT)/check_ports.log && ! grep -q 'slack min INF' $(SYNTH_OUT)/check_ports.log
 
 # LAYOUT, outside CI
-# The stock OpenROAD flow from the netlist of make synth, settings in
-# syn/config.mk, ending with the sign-off check of its reports. Only the top
-# holds clock gates.
+# Both builds are too large for one layout, so make pnr takes each unit alone
+# through synthesis, the stock OpenROAD flow and the equivalence check, from
+# the same config.mk and SDC. Every step runs even when one before it misses
+# (a setup miss in synthesis still leaves a netlist), and the list of failed
+# steps ends the run. With UNIT set, make pnr lays out that unit's netlist
+# alone and checks the flow's reports; UNIT=cps_top is the whole build.
+UNITS := cps_rst cps_pm cps_tas_common cps_tx cps_ord cps_rx cps_tas_egress cps_tas cps_cfg cps_xbar cps_buf
 PNR_OUT := $(FLOW_OUT)/pnr
 PNR_NETLIST := $(PNR_OUT)/results/asap7/$(TOP)/base/6_final.v
 
-pnr:
-	@test -s $(SYNTH_OUT)/$(TOP).v || { echo "no netlist: run make synth BUILD=$(BUILD) $(if $(UNIT),UNIT=$(UNIT)) first"; exit 1; }
-	@mkdir -p $(PNR_OUT)
-	$(call pnr_run,$(CURDIR)/syn/config.mk,$(PNR_OUT),$(CURDIR)/$(SYNTH_OUT)/$(TOP).v,$(CURDIR)/syn/cps_top.sdc,$(TOP))
-	@syn/pnr_check.py --design $(TOP) $(if $(UNIT),,--clock-gates) $(PNR_OUT) > $(PNR_OUT)/signoff.txt; status=$$?; \
-	  cat $(PNR_OUT)/signoff.txt; exit $$status
-
-# EQUIVALENCE, outside CI
-# The routed netlist (or EQ_NETLIST, such as the synthesized one) against the
-# reference that synthesis wrote from the RTL, guided by its stages.
-EQ_NETLIST ?= $(PNR_NETLIST)
-EQ_NAME ?= $(if $(filter $(PNR_NETLIST),$(EQ_NETLIST)),routed,$(basename $(notdir $(EQ_NETLIST))))
-
-eqcheck:
-	@$(call eq_run,$(FLOW_OUT),$(TOP),synth/reference.v,$(patsubst $(FLOW_OUT)/%,%,$(EQ_NETLIST)),synth/stages,$(ASAP7_SLOW) $(ASAP7_MACROS),clk,eqcheck/$(EQ_NAME).log)
-
-# UNITS, outside CI
-# Both builds are too large for one layout, so each unit is synthesized,
-# laid out and proved alone with the same config.mk and SDC. Every step runs
-# even when one before it misses (a setup miss in synthesis still leaves a
-# netlist), and the list of failed steps ends the run.
-UNITS := cps_rst cps_pm cps_tas_common cps_tx cps_ord cps_rx cps_tas_egress cps_tas cps_cfg cps_xbar cps_buf
+pnr: $(if $(UNIT),pnr-unit,pnr-units)
 
 pnr-units:
 	@failed=""; for unit in $(UNITS); do \
@@ -225,7 +208,33 @@ pnr-units:
 	    $(MAKE) --no-print-directory $$step BUILD=$(BUILD) UNIT=$$unit || failed="$$failed $$unit:$$step"; \
 	  done; \
 	done; \
-	if [ -n "$$failed" ]; then echo "units failed:$$failed"; exit 1; fi
+	if [ -n "$$failed" ]; then echo "failed:$$failed"; exit 1; fi
+
+# Only the top holds clock gates.
+pnr-unit:
+	@test -s $(SYNTH_OUT)/$(TOP).v || { echo "no netlist: run make synth BUILD=$(BUILD) UNIT=$(UNIT) first"; exit 1; }
+	@mkdir -p $(PNR_OUT)
+	$(call pnr_run,$(CURDIR)/syn/config.mk,$(PNR_OUT),$(CURDIR)/$(SYNTH_OUT)/$(TOP).v,$(CURDIR)/syn/cps_top.sdc,$(TOP))
+	@syn/pnr_check.py --design $(TOP) $(if $(filter cps_top,$(TOP)),--clock-gates) $(PNR_OUT) > $(PNR_OUT)/signoff.txt; \
+	  status=$$?; cat $(PNR_OUT)/signoff.txt; exit $$status
+
+# EQUIVALENCE, outside CI
+# The routed netlist of UNIT (or EQ_NETLIST, such as the synthesized one)
+# against the reference that synthesis wrote from the RTL, guided by its
+# stages. Without UNIT or EQ_NETLIST, every unit's routed netlist.
+EQ_NETLIST ?= $(PNR_NETLIST)
+EQ_NAME ?= $(if $(filter $(PNR_NETLIST),$(EQ_NETLIST)),routed,$(basename $(notdir $(EQ_NETLIST))))
+
+eqcheck: $(if $(UNIT)$(filter command line,$(origin EQ_NETLIST)),eqcheck-unit,eqcheck-units)
+
+eqcheck-units:
+	@failed=""; for unit in $(UNITS); do \
+	  $(MAKE) --no-print-directory eqcheck BUILD=$(BUILD) UNIT=$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "not proved:$$failed"; exit 1; fi
+
+eqcheck-unit:
+	@$(call eq_run,$(FLOW_OUT),$(TOP),synth/reference.v,$(patsubst $(FLOW_OUT)/%,%,$(EQ_NETLIST)),synth/stages,$(ASAP7_SLOW) $(ASAP7_MACROS),clk,eqcheck/$(EQ_NAME).log)
 
 # NETLIST SIMULATION, outside CI
 # The synthesized netlist with the platform's cell models and our own macro
