@@ -7,9 +7,8 @@ set_clock_uncertainty 50 [get_clocks core_clk]
 # The link layers, the safety island and the gPTP counter hang off the same
 # chip clock tree as the switch, so their registers see the edge about as late
 # as ours do. Ports are timed against a virtual clock with that insertion
-# delay, taken as our own tree's, midway between its slow and fast corners.
-# Hold repair covers what is left at each corner. Without it every input is
-# held against the whole tree.
+# delay, taken as the latest leaf of our own tree. Hold repair covers what is
+# left at each corner. Without it every input is held against the whole tree.
 set neighbour_latency 200
 create_clock -name port_clk -period $clock_period
 set_clock_latency -source $neighbour_latency [get_clocks port_clk]
