@@ -7,7 +7,6 @@ set dont_use $env(SYNTH_DONT_USE)
 set defines $env(SYNTH_DEFINES)
 set threads $env(SYNTH_THREADS)
 set units $env(SYNTH_UNITS)
-set kept_modules [expr {[info exists env(SYNTH_KEEP)] ? $env(SYNTH_KEEP) : {}}]
 
 # File lists hold one source or -f LIST a line, relative to the checkout
 proc list_sources {list_file} {
@@ -40,10 +39,6 @@ foreach pattern $dont_use {
 }
 
 # DESIGN
-# Units that are laid out one by one keep their own modules and ports.
-if {$kept_modules ne ""} {
-  set_keep_hierarchy -ports {*}$kept_modules
-}
 set rtl_options [list -top $top]
 foreach define $defines {
   lappend rtl_options -define $define
