@@ -1,4 +1,5 @@
 set report [open $::env(REPORTS_DIR)/6_signoff.rpt w]
+file delete $::env(REPORTS_DIR)/6_signoff_paths.rpt
 
 # SLACK PER CORNER
 foreach corner $::env(CORNERS) {
@@ -7,6 +8,14 @@ foreach corner $::env(CORNERS) {
   puts $report "hold [format %.1f [worst_slack -min -corner $corner]]"
   puts $report "setup_tns [format %.1f [total_negative_slack -max -corner $corner]]"
   puts $report "hold_tns [format %.1f [total_negative_slack -min -corner $corner]]"
+}
+
+# WORST ENDPOINTS PER CORNER
+foreach corner $::env(CORNERS) {
+  foreach delay {max min} {
+    report_checks -path_delay $delay -corner $corner -group_path_count 10 -format end \
+      >> $::env(REPORTS_DIR)/6_signoff_paths.rpt
+  }
 }
 
 # ROUTING
