@@ -520,10 +520,12 @@ module cps_tx
 
   assign tx_valid = out_valid && !out_by_sink;
   assign tx_data = out_beat.data;
-  assign tx_sop = out_beat.sop;
-  assign tx_eop = out_beat.eop;
-  assign tx_dwen = out_beat.dwen;
-  assign tx_nullify = out_beat.nullify;
+
+  // The beat register has no reset, so its flags are qualified by the valid to leave reset known
+  assign tx_sop = tx_valid && out_beat.sop;
+  assign tx_eop = tx_valid && out_beat.eop;
+  assign tx_dwen = tx_valid ? out_beat.dwen : '0;
+  assign tx_nullify = tx_valid && out_beat.nullify;
 
   // UNSUPPORTED REQUESTS OF A DOWN LINK
   // A request is completed with UR when its sop left the output register without reaching the
