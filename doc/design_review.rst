@@ -475,12 +475,16 @@ marked open, with what they need when they are built.
        MIN_LEAD stays as specified.
      - ``pm`` unit test, ``l1_slot``, ``sched_lead``, ``sched_commit``
 
-Review of the VC1 queues per TC
--------------------------------
+Review of the closure plan
+--------------------------
 
-The change that keeps the VC1 queues per TC (R5) was reviewed with the other
-closure changes by one reviewer who had no part in them, from the
-requirements and the changed plan only.
+The plan for closure (cell bookkeeping out of flop arrays, VC1 queues per
+TC, one-beat TLPs at one a cycle, a bound on every wait in the matching,
+flush isolation, the steady-state throughput figure and the clock gate
+cell) was reviewed by one reviewer who had no part in it, from the
+requirements and the changed plan. The plan as reviewed also moved the
+descriptors and VOQ links into register files, and DR18 showed what that
+costs, so they stay in flops.
 
 .. list-table::
    :header-rows: 1
@@ -491,17 +495,65 @@ requirements and the changed plan only.
      - severity
      - fix
      - covered by
-   * - R5-1
-     - Egress 3's slot admits ingress 1 with TCs 5 and 6. The TC6 head is an
-       older 512-byte write that the guard band holds. If the ordering unit
-       offers only the oldest admitted head, the TC5 write that fits misses
-       its slot. An offer that changes at a slot boundary without a pop
-       leaves the registered eligibility of the previous head.
+   * - DR16
+     - Ingress 1's VC0 stream starts a 17-beat write to egress 5. A cycle
+       later egress 3, idle, grants a stored one-beat read from ingress 1
+       as clear of a protected slot 11 cycles ahead. The stream takes it
+       while still sending, the read leaves about 20 cycles later, and the
+       slot's VC1 TLP leaves about 10 cycles late.
      - high
-     - Eligibility per TC head covers order, credits and admission per
+     - No change. The guard band already starts a candidate at the latest
+       of the egress backlog's end, the time its ingress stream is free and
+       now plus the pipeline (R4).
+     - ``dr16_stream_busy``
+   * - DR17
+     - Egress 3's slot admits ingress 1 with TCs 5 and 6. Its TC6 head is
+       an older 512-byte write that the guard band refuses, and an offer of
+       only the oldest admitted head keeps the TC5 write that fits out of
+       its slot. An offer that changes at a slot boundary without a
+       dispatch keeps the registered eligibility of the head before it.
+     - high
+     - Eligibility per TC head covers ordering, credits and admission per
        ingress and TC. The offer is the oldest eligible head and gives way
-       to the next after a guard band refusal. An eligible offer changes
-       only through a cycle in which it is not eligible, the grant carries
-       the TC and the accept pops that TC's queue. The checker asserts the
-       masked cycle.
-     - unit ``ord`` (refusal case and the offer check), ``schedule``
+       to the next after a guard-band refusal, a changed offer is masked
+       for a cycle, and the grant carries the TC whose queue the accept
+       pops.
+     - ``sched_tc_guard``, ``sched_tc_slots``, unit ``ord`` (refusal case and
+       the check of the masked cycle)
+   * - DR18
+     - With descriptors and next links in a 1R1W register file, a
+       two-entry VOQ that gains and loses a TLP in one cycle reads
+       ``next[tail]`` as the enqueue writes it and takes the old value, so
+       a freed entry is sent or a TLP is lost. The read after each pop also
+       holds one VOQ to a TLP every three or four cycles.
+     - high
+     - Descriptors and VOQ next links stay in flops (64 entries on VC0).
+       Only the 256-entry cell bookkeeping leaves the flop arrays.
+     - ``header_flood`` (one header-only TLP a cycle per class), unit ``buf``
+   * - DR19
+     - A free chain in a register file holds one cell. The writer takes it
+       and reads its link while the stream splices a finished TLP onto it
+       in the same cycle, so the free head goes stale and the spliced cells
+       leak. A flush discard and a stream end in one cycle need two splices
+       against one write port. Every lost splice leaves fewer cells than
+       the credits count, until a legal TLP overflows the store.
+     - high
+     - No bookkeeping array has more than one write port. The free head entries
+       and cells are bitmaps with a registered pick of the lowest free index,
+       so any number of frees can land in one cycle, and the links stay a flop
+       array with one write port and no reset. The register-file hazards do not
+       arise.
+     - unit ``buf`` (last free cell taken as a TLP is freed, three frees in one
+       cycle, cell conservation every cycle), the buffer checker's ownership
+       shadow, proof ``buf_free``
+   * - DR20
+     - Port 4 goes down while port 2's partner reads from it and holds
+       ``tx_ready`` low. Every flushed read becomes a UR record for port 2
+       and returns its NPH credit, so the partner sends more and the
+       records overflow. The flush then stops on port 4's queue and port 4
+       is never reported up.
+     - medium
+     - Open. The flushed request is not yet moved to a UR queue of its own
+       ingress, so one stalled partner still holds the UR completions of every
+       port.
+     - ``flush_backlog`` passes; ``flush_isolate`` fails and is a known issue
