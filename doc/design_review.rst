@@ -284,9 +284,11 @@ notes only. Rows marked open are in the known issues.
      - medium
      - Fixed. A stream whose started TLP has at most ``STREAM_WAIT``
        beats left accepts ahead into an egress that has nothing matched and
-       its whole buffer free. One-beat TLPs never start, so a stream still
-       takes at most one read every two cycles.
-     - ``m8_spread`` measures the rate; ``throughput`` loads every ingress
+       its whole buffer free. A stream also accepts behind a one-beat front
+       that was stored at its grant, so one-beat TLPs go at one a cycle,
+       back to back with longer ones.
+     - ``m8_spread`` measures the rate; ``throughput`` loads every ingress;
+       unit ``xbar`` (one-beat TLPs back to back)
 
 Review of the fixes for M1, M5, M7 and M8
 -----------------------------------------
@@ -352,13 +354,14 @@ with the findings below folded in.
        waits for an egress on every second timeliness decline and takes
        fewer grants from others.
      - medium
-     - Left out. The restricted form (set after three timeliness declines
-       of an egress since the stream last took it, honoured only with the
-       stream's queue empty) lowered ``throughput``: 88.7 % against 91.0 %
-       in the large build at seed 11, and 86.8, 86.4 and 84.0 % against
-       88.9, 91.3 and 87.3 % in the small build at seeds 1 to 3. Only the
-       ``alone`` rule of M7 was built.
-     - ``throughput`` with and without it
+     - Fixed by ageing instead of counting declines, which cost 6 to 9
+       points of ``throughput``. A stream ages one declined egress at a
+       time in round robin. After 512 cycles that egress is due: it goes
+       first and the stream takes no other egress until it is served. The
+       specification states the resulting bound (9,216 cycles large, 5,120
+       small), and the crossbar checker asserts it.
+     - ``bounded_wait``; unit ``xbar`` (an egress whose grants always meet
+       another's); ``throughput``
 
 Review of the timing plan
 -------------------------
