@@ -543,9 +543,11 @@ Any other mix fails, as does a ``fault`` pin that disagrees with FAULT or a
 count at another hop.
 
 While a port is contained the model expects none of its TLPs to leave and no
-completion for them. The TLPs it sent before the containment, and those that
-arrive from the containment until 4 cycles after the release's ``pready``,
-may leave, end nullified or be discarded. A corrupted TLP that leaves whole,
+completion for them. The TLPs it sent before the containment may leave, end
+nullified or be discarded, and so may those whose first beat arrives from the
+setup cycle of the releasing APB write to 4 cycles after its ``pready``. The
+testbench gives the model both cycles of every APB write, because the setup
+cycle lies 3 or 4 cycles before ``pready``. A corrupted TLP that leaves whole,
 good and without EP (or with EP after a header or later-beat error) fails
 every test, not only these.
 

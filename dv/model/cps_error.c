@@ -9,6 +9,7 @@
 #define MAX_MARKS 256
 #define RELEASE_SLACK 4 /* a TLP this close after the release's pready may still be discarded */
 #define SERVE_LEAD 3    /* the register port serves an APB write this long before its pready */
+#define SETUP_LEAD 3    /* setup cycle to pready of an access with no wait for the register port */
 
 /* A TLP that the testbench corrupts, by injection or in a RAM, and what it did at the pins */
 typedef struct {
@@ -24,19 +25,22 @@ typedef struct {
 } mark_t;
 
 /* Containment of one port. TLPs that begin from maybe_from on may be discarded,
- * from sure_from on they are, and from released + RELEASE_SLACK on they are not. */
+ * from sure_from on they are, from release_setup on they may again be forwarded,
+ * and after released + RELEASE_SLACK they are. */
 typedef struct {
-  cm_cycle_t maybe_from, sure_from, released;
+  cm_cycle_t maybe_from, sure_from, released, release_setup;
 } contain_t;
 
 static mark_t marks[MAX_MARKS];
 static int nmarks;
 static contain_t contain[CM_MAX_PORTS];
+static cm_cycle_t apb_setup = CM_INF; /* setup cycle of the APB write being reported */
 
 static void contain_clear(int port) {
   contain[port].maybe_from = CM_INF;
   contain[port].sure_from = CM_INF;
   contain[port].released = CM_INF;
+  contain[port].release_setup = CM_INF;
 }
 
 /* Counters that a hot reset met with an error not yet settled: the error may have
@@ -84,6 +88,7 @@ static void contain_port(int port, cm_cycle_t from, int write_id) {
     contain[port].maybe_from = from;
     contain[port].sure_from = CM_INF;
     contain[port].released = CM_INF;
+    contain[port].release_setup = CM_INF;
   }
 
   /* what it sent before may leave, end nullified or be discarded */
@@ -100,7 +105,7 @@ int cm_err_contained(int port, cm_cycle_t sop) {
   const contain_t *state = &contain[port];
   if (sop < state->maybe_from) return CM_CONTAIN_NO;
   if (state->released != CM_INF && sop > state->released + RELEASE_SLACK) return CM_CONTAIN_NO;
-  if (state->released != CM_INF && sop >= state->released - SERVE_LEAD) return CM_CONTAIN_MAYBE;
+  if (state->released != CM_INF && sop >= state->release_setup) return CM_CONTAIN_MAYBE;
   return sop >= state->sure_from ? CM_CONTAIN_YES : CM_CONTAIN_MAYBE;
 }
 
@@ -117,14 +122,20 @@ static void contain_credits(int port, cm_cycle_t cycle) {
 
 /* APB WRITES TO THE SAFETY REGISTERS
  * The access itself has been applied by the register model. */
+void cm_err_apb_setup(cm_cycle_t cycle) { apb_setup = cycle; }
+
 void cm_err_apb_write(int off, uint32_t data, cm_cycle_t cycle) {
   uint32_t value = cm.reg[0][off >> 2];
+  cm_cycle_t setup = apb_setup != CM_INF ? apb_setup : cycle - SETUP_LEAD;
+
+  apb_setup = CM_INF;
 
   switch (off) {
     case 0x1a0:
       for (int p = 0; p < cm.nports; p++) {
         if (!((data >> p) & 1) || contain[p].maybe_from == CM_INF || contain[p].released != CM_INF) continue;
         contain[p].released = cycle;
+        contain[p].release_setup = setup;
         if (contain[p].sure_from == CM_INF) contain[p].sure_from = cycle;
         contain_credits(p, cycle);
       }

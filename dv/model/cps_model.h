@@ -19,8 +19,9 @@ void cm_port_down(int port, long long cycle);
 void cm_port_up(int port, long long cycle);
 
 /* REGISTER ACCESSES
- * cycle is the cycle in which pready is high. */
-void cm_apb_write(int addr, int data, int strb, long long cycle);
+ * cycle is the cycle in which pready is high, setup_cycle the one in which
+ * psel is high and penable low. */
+void cm_apb_write(int addr, int data, int strb, long long setup_cycle, long long cycle);
 int cm_apb_read(int addr, int data_seen, long long cycle);
 
 /* TLPS AT THE PINS

@@ -48,13 +48,14 @@ static int sched_address(int addr) {
  * the schedule model before the access it may have been served ahead of. */
 static void sched_release(long long serve) { cm_rx_release(serve + 1); }
 
-void cm_apb_write(int addr, int data, int strb, long long cycle) {
+void cm_apb_write(int addr, int data, int strb, long long setup_cycle, long long cycle) {
   cm_advance(cycle);
   if (sched_address(addr)) {
     sched_release(cycle - 2);
     cm_sched_apb_write(addr & 0xffc, (uint32_t)data, (uint32_t)strb, cycle - 2);
     return;
   }
+  cm_err_apb_setup(setup_cycle);
   cm_apb_write_access(addr, (uint32_t)data, (uint32_t)strb, cycle);
 }
 

@@ -22,6 +22,7 @@ package cps_model_pkg;
     input int addr,
     input int data,
     input int strb,
+    input longint setup_cycle,
     input longint cycle
   );
   import "DPI-C" function int cm_apb_read(

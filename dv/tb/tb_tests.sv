@@ -132,7 +132,7 @@ module tb_tests
     if (verbose) begin
       $display("[%0d] APB %s %04x %08x strobe %x, setup at %0d", cycle, request.write ? "write" : "read",
                request.address, request.write ? request.value : read_value, request.strobe,
-               cycle - longint'(waits) - 1);
+               cycle - longint'(waits));
     end
     refused = request.address[15] || (int'(request.address[14:12]) >= NUM_PORTS);
     if (refused) begin
@@ -149,7 +149,7 @@ module tb_tests
       if (waits < 3 || waits > 4) begin
         tb_error($sformatf("APB %04x: pready after %0d access cycles, not 3 or 4", request.address, waits));
       end
-      if (request.write) cm_apb_write(request.address, request.value, request.strobe, done_cycle);
+      if (request.write) cm_apb_write(request.address, request.value, request.strobe, done_cycle - waits, done_cycle);
       else if (!request.unchecked) begin
         status = cm_apb_read(request.address, read_value, done_cycle);
         if (status == 1) begin
