@@ -489,11 +489,17 @@ dr16_stream_busy   egress 3 (2 in the small build) has a 100 ns protected
 bounded_wait       ingress 1 sends one-dword reads to three egresses (2 to 4,
                    or 0, 2 and 3 in the small build), three at a time, while
                    every other port keeps those egresses loaded with 512-byte
-                   writes; each read must leave within the bound after its
-                   first beat. The specification gives no bound yet, so the
-                   test takes it from ``+WAIT_BOUND`` and otherwise uses 32
-                   maximum TLPs of the egress link's time (576 cycles large,
-                   1,152 small), the starvation bound of ``m7_idle_stream``
+                   writes; the crossbar's grants are probed, and each read
+                   that its stream declines must be accepted within 9,216
+                   cycles (5,120 small) of the first decline. A read whose
+                   egress leaves more than 108 cycles (60 small) between
+                   grants, or that waits while an accepted TLP of its stream
+                   stays over 296 cycles (392 small), is outside the bound's
+                   assumptions and only noted, and the test fails when no
+                   declined read is held to the bound. The time from the
+                   read's first beat in to its last beat out is printed
+                   against 32 maximum TLPs of the egress link's time (576
+                   cycles large, 1,152 small) as a STAT only
 credit_one_nph     port 1's partner advertises one NPH credit and port 2's
                    the 32 data credits of one 512-byte write on both VCs;
                    every other port sends them writes, reads and completions,

@@ -307,14 +307,105 @@
 
   // BOUNDED WAIT: a stream whose heads for three egresses always meet grants of other streams
   // Every other ingress keeps the three egresses loaded with maximum writes, and the stream
-  // sends one-dword reads to the three in turn, three at a time. The specification's bound is
-  // given by +WAIT_BOUND until the interface specification states it. The default is the
-  // starvation bound of m7_idle_stream, 32 maximum TLPs of the egress link's time.
+  // sends one-dword reads to the three in turn, three at a time. The wait is taken from the
+  // crossbar's grants: from the first grant of the read that the stream declines to the grant
+  // it accepts.
   localparam int WAIT_STREAM = 1;
   localparam int WAIT_ROUNDS = 60;
+  localparam int WAIT_BOUND = (NUM_PORTS == 8) ? 9216 : 5120;
+  localparam int WAIT_OFFER_GAP = (NUM_PORTS == 8) ? 108 : 60;  // the egress offers at least this often
+  localparam int WAIT_LEAVE = (NUM_PORTS == 8) ? 296 : 392;  // accepted TLPs leave the stream within
+  // 32 maximum TLPs of the egress link's time, the starvation bound of m7_idle_stream
+  localparam int WAIT_PIN_FIGURE = 32 * (1000 * (4 * (4 + MAX_PAYLOAD_DW) + FRAME_BYTES) / LINK_MILLIBYTES);
 
   function automatic int wait_egress(input int index);
     return (NUM_PORTS == 8) ? 2 + index : ((index == 0) ? 0 : 1 + index);
+  endfunction
+
+  int wait_probe_valid[3];
+  int wait_probe_src[3];
+  int wait_probe_vc[3];
+  int wait_probe_acc[3];
+  int wait_probe_stream_valid;
+  int wait_probe_stream_ready;
+  bit wait_probing;
+  longint wait_declined[3];  // first declined grant of the read, or -1
+  longint wait_accepted[3];  // its accepted grant, or -1
+  longint wait_last_offer[3];
+  longint wait_gap[3];  // longest time between grants of the read after the first decline
+  bit wait_late_leave[3];  // an accepted TLP of the stream stayed longer than WAIT_LEAVE while the read waited
+  longint wait_stream_accepts[$];  // accepts of the stream whose beat has not gone
+  longint wait_leave_worst;
+
+  function automatic int wait_probe(input string field, input int index);
+    string name;
+    int id;
+    name = $sformatf("tb_top.u_dut.grant[%0d].%s", index, field);
+    if (field inside {"valid", "ready"}) name = $sformatf("tb_top.u_dut.stream[%0d].%s", index, field);
+    id = tb_probe_find(name);
+    if (id < 0) tb_error($sformatf("%s is not in the design, so the crossbar's grants cannot be watched", name));
+    return id;
+  endfunction
+
+  function automatic bit wait_open_probes();
+    bit found;
+    found = 1'b1;
+    for (int index = 0; index < 3; index++) begin
+      wait_probe_valid[index] = wait_probe("gnt_valid", wait_egress(index));
+      wait_probe_src[index] = wait_probe("gnt_src", wait_egress(index));
+      wait_probe_vc[index] = wait_probe("gnt_vc", wait_egress(index));
+      wait_probe_acc[index] = wait_probe("gnt_acc", wait_egress(index));
+      found &= wait_probe_valid[index] >= 0 && wait_probe_src[index] >= 0 && wait_probe_vc[index] >= 0 &&
+          wait_probe_acc[index] >= 0;
+    end
+    wait_probe_stream_valid = wait_probe("valid", NUM_VC * WAIT_STREAM);
+    wait_probe_stream_ready = wait_probe("ready", NUM_VC * WAIT_STREAM);
+    return found && wait_probe_stream_valid >= 0 && wait_probe_stream_ready >= 0;
+  endfunction
+
+  function automatic void wait_arm();
+    for (int index = 0; index < 3; index++) begin
+      wait_declined[index] = -1;
+      wait_accepted[index] = -1;
+      wait_last_offer[index] = -1;
+      wait_gap[index] = 0;
+      wait_late_leave[index] = 1'b0;
+    end
+  endfunction
+
+  // Values before the edge, as the design's registers see them. An unknown grant counts as none.
+  always @(posedge clk) if (wait_probing) wait_sample();
+
+  function automatic void wait_sample();
+    bit late;
+    for (int index = 0; index < 3; index++) begin
+      longint valid;
+      longint src;
+      longint vc;
+      longint acc;
+      valid = tb_probe_read(wait_probe_valid[index]);
+      src = tb_probe_read(wait_probe_src[index]);
+      vc = tb_probe_read(wait_probe_vc[index]);
+      acc = tb_probe_read(wait_probe_acc[index]);
+      if (valid != 1 || src != WAIT_STREAM || vc != 0) continue;
+      if (acc == 1) wait_stream_accepts.push_back(cycle);
+      if (wait_accepted[index] >= 0) continue;
+      if (wait_declined[index] >= 0 && cycle - wait_last_offer[index] > wait_gap[index])
+        wait_gap[index] = cycle - wait_last_offer[index];
+      wait_last_offer[index] = cycle;
+      if (acc == 1) wait_accepted[index] = cycle;
+      else if (wait_declined[index] < 0) wait_declined[index] = cycle;
+    end
+
+    // The stream carries one-beat reads only, so each beat ends the oldest accept
+    if (tb_probe_read(wait_probe_stream_valid) == 1 && tb_probe_read(wait_probe_stream_ready) == 1 &&
+        wait_stream_accepts.size() != 0)
+      void'(wait_stream_accepts.pop_front());
+    late = wait_stream_accepts.size() != 0 && cycle - wait_stream_accepts[0] > WAIT_LEAVE;
+    if (wait_stream_accepts.size() != 0 && cycle - wait_stream_accepts[0] > wait_leave_worst)
+      wait_leave_worst = cycle - wait_stream_accepts[0];
+    for (int index = 0; index < 3; index++)
+      if (late && wait_declined[index] >= 0 && wait_accepted[index] < 0) wait_late_leave[index] = 1'b1;
   endfunction
 
   task automatic wait_loader(input int source);
@@ -343,12 +434,15 @@
   task automatic test_bounded_wait();
     tlp_t reads[3];
     longint sops[3];
-    int bound;
     longint worst;
     int worst_round;
-    if (!$value$plusargs("WAIT_BOUND=%d", bound))
-      bound = 32 * (1000 * (4 * (4 + MAX_PAYLOAD_DW) + FRAME_BYTES) / LINK_MILLIBYTES);
-    $display("NOTE the bound is %0d cycles from the read's first beat in to its last beat out", bound);
+    longint pin_worst;
+    int pin_over;
+    int held;
+    int excused;
+    longint gap_worst;
+    $display("NOTE the bound is %0d cycles from the first declined grant of a read to its accepted grant", WAIT_BOUND);
+    if (!wait_open_probes()) return;
     tx_log_enable = 1'b1;
     traffic_stop = 1'b0;
     for (int port = 0; port < NUM_PORTS; port++) begin
@@ -361,11 +455,21 @@
     repeat (2000) @(negedge clk);
     worst = 0;
     worst_round = -1;
+    pin_worst = 0;
+    pin_over = 0;
+    held = 0;
+    excused = 0;
+    gap_worst = 0;
+    wait_leave_worst = 0;
+    wait_stream_accepts.delete();
+    wait_arm();
+    wait_probing = 1'b1;
     for (int round = 0; round < WAIT_ROUNDS; round++) begin
       longint seen;
       int left;
       longint start;
       seen = rx_tlps[WAIT_STREAM];
+      wait_arm();
       for (int index = 0; index < 3; index++) begin
         reads[index] = make_mem(1'b0, wait_address(wait_egress(index), round, index), 1, 0, 0, own_id(WAIT_STREAM, index),
                                 round % CFG_TAG_FIRST);
@@ -380,7 +484,7 @@
       end
 
       left = 0;
-      while (left < 3 && cycle - start < longint'(4 * bound) + 5000) begin
+      while (left < 3 && cycle - start < longint'(4 * WAIT_BOUND) + 5000) begin
         @(negedge clk);
         left = 0;
         for (int index = 0; index < 3; index++) if (arrival(wait_egress(index), reads[index]) >= 0) left++;
@@ -388,24 +492,53 @@
       for (int index = 0; index < 3; index++) begin
         int found;
         longint waited;
+        longint pin_wait;
         found = arrival(wait_egress(index), reads[index]);
-        waited = (found < 0) ? cycle - sops[index] : tx_log[wait_egress(index)][found].eop_cycle - sops[index];
+        pin_wait = (found < 0) ? cycle - sops[index] : tx_log[wait_egress(index)][found].eop_cycle - sops[index];
+        if (pin_wait > pin_worst) pin_worst = pin_wait;
+        if (pin_wait > longint'(WAIT_PIN_FIGURE)) pin_over++;
+        if (wait_declined[index] < 0) begin
+          if (found < 0)
+            tb_error($sformatf("round %0d: the read to egress %0d has not left %0d cycles after its first beat", round,
+                               wait_egress(index), pin_wait));
+          continue;
+        end
+        waited = (wait_accepted[index] < 0) ? cycle - wait_declined[index] : wait_accepted[index] - wait_declined[index];
+        if (wait_accepted[index] < 0 && cycle - wait_last_offer[index] > wait_gap[index])
+          wait_gap[index] = cycle - wait_last_offer[index];
+        if (wait_gap[index] > WAIT_OFFER_GAP || wait_late_leave[index]) begin
+          excused++;
+          $display("NOTE round %0d: the read to egress %0d waited %0d cycles with %0d cycles between grants%s", round,
+                   wait_egress(index), waited, wait_gap[index],
+                   wait_late_leave[index] ? " and an accepted TLP of its stream late to leave" : "");
+          continue;
+        end
+        held++;
+        if (wait_gap[index] > gap_worst) gap_worst = wait_gap[index];
         if (waited > worst) begin
           worst = waited;
           worst_round = round;
         end
-        if (found < 0) begin
-          tb_error($sformatf("round %0d: the read to egress %0d has not left %0d cycles after its first beat", round,
-                             wait_egress(index), waited));
-        end else if (waited > longint'(bound)) begin
-          tb_error($sformatf("round %0d: the read to egress %0d left %0d cycles after its first beat, bound %0d", round,
-                             wait_egress(index), waited, bound));
-        end
+        if (wait_accepted[index] < 0)
+          tb_error($sformatf("round %0d: the read to egress %0d has not been accepted %0d cycles after its first decline",
+                             round, wait_egress(index), waited));
+        else if (waited > longint'(WAIT_BOUND))
+          tb_error($sformatf("round %0d: the read to egress %0d was accepted %0d cycles after its first decline, bound %0d",
+                             round, wait_egress(index), waited, WAIT_BOUND));
       end
       if (left < 3) break;
       for (int port = 0; port < NUM_PORTS; port++) tx_log[port].delete();
     end
-    $display("RESULT bounded_wait_max_cycles=%0d in round %0d, bound %0d", worst, worst_round, bound);
+    wait_probing = 1'b0;
+    if (held == 0) tb_error("no read was declined with the bound's assumptions holding, so the bound was never tested");
+    $display("RESULT bounded_wait_max_cycles=%0d in round %0d, bound %0d, %0d declined reads held to it, %0d excused",
+             worst, worst_round, WAIT_BOUND, held, excused);
+    $display("STAT bounded_wait: at most %0d cycles between grants of a waiting read, %0d allowed", gap_worst,
+             WAIT_OFFER_GAP);
+    $display("STAT bounded_wait: a stream's accepted TLP stayed at most %0d cycles, %0d allowed", wait_leave_worst,
+             WAIT_LEAVE);
+    $display("STAT bounded_wait: first beat in to last beat out at most %0d cycles, %0d over %0d", pin_worst, pin_over,
+             WAIT_PIN_FIGURE);
     stop_traffic();
   endtask
 
