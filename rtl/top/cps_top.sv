@@ -171,11 +171,14 @@ module cps_top
   end
 
   // CONTAINMENT, INJECTION AND PARITY ERROR COUNTS
+  localparam int RX_CONTAIN_LAG = 3;  // pins to the receive path's write stage
   // A contained port's receive path discards what it receives, and its TLPs already in an
   // egress buffer are dropped there, or nullified once started, as those of a port whose link
   // went down. The local sink reads the crossbar's output register, whose check has already
   // turned a header error into an abort and contained the port, so the sink adds no source.
   logic        [NUM_PORTS-1:0]                 contained;
+  logic        [NUM_PORTS-1:0]                 contained_at_pins;
+  logic        [NUM_PORTS-1:0]                 contained_lag     [RX_CONTAIN_LAG];
   logic        [NUM_PORTS-1:0]                 contain_set;
   logic        [NUM_PORTS-1:0]                 xbar_contain;
   logic        [NUM_PORTS-1:0][ NUM_PORTS-1:0] tx_contain;
@@ -232,7 +235,7 @@ module cps_top
         .route     (route),
         .ing       (ingress[port]),
         .err_event (rx_event[port]),
-        .contained (contained[port])
+        .contained (contained_at_pins[port])
     );
 
     cps_buf #(
@@ -462,6 +465,24 @@ module cps_top
       contain_next |= tx_contain[port];
     end
   end
+
+  // The receive path takes containment at a TLP's first beat three cycles after the pins, so it
+  // is given the value of the pins' cycle. A TLP that arrives before a release is then still
+  // discarded. The chain runs on the free clock, because the receive slices may be gated.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int stage = 0; stage < RX_CONTAIN_LAG; stage++) begin
+        contained_lag[stage] <= '0;
+      end
+    end else begin
+      contained_lag[0] <= contained;
+      for (int stage = 1; stage < RX_CONTAIN_LAG; stage++) begin
+        contained_lag[stage] <= contained_lag[stage-1];
+      end
+    end
+  end
+
+  assign contained_at_pins = contained_lag[RX_CONTAIN_LAG-1];
 
   // SAFETY REGISTER PATHS
   // One register each way between the units and configuration space. The injection command
