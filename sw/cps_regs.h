@@ -186,6 +186,7 @@
 #define CPS_INJECT_PORT_SHIFT 4u
 #define CPS_INJECT_PORT_MASK 0x7u
 #define CPS_INJECT_ARM (1u << 8)
+#define CPS_INJECT_REFUSED (1u << 9) /* the last arming named no port, hop or kind */
 #define CPS_INJECT_VALUE(hop, kind, port)                                                        \
   ((((unsigned)(hop) & CPS_INJECT_HOP_MASK) << CPS_INJECT_HOP_SHIFT) |                            \
    (((unsigned)(kind) & CPS_INJECT_KIND_MASK) << CPS_INJECT_KIND_SHIFT) |                         \
