@@ -94,13 +94,14 @@ stored, the descriptor with the sop beat, and an end event with its status.
   them, and both reach the counters in the next cycle.
 - Error events with the header go to ``cps_cfg`` on ``cps_event_if``.
 - Containment. ``contained`` comes from CONTAIN in ``cps_cfg_vendor``
-  through ``cps_top`` and is sampled at the sop in route stage 2. A TLP that
-  starts while it is high is discarded whole, with its credits returned as
-  for any discard and no event, even for a malformed TLP or a Receiver
-  Overflow. A release is seen by a sop in route stage 2 one cycle after the
-  APB write, well inside the 4 cycles after ``pready`` that the
-  specification allows, because the sop is there three cycles after it was
-  at the pins.
+  through three registers in ``cps_top`` and is sampled at the sop in route
+  stage 2, which is three cycles after the sop was at the pins. The sop
+  therefore sees CONTAIN as it stood in its own cycle at the pins, and a TLP
+  that arrived before the release write was served is still discarded. The
+  registers run on the free clock, because the receive slice may be gated.
+  A TLP that starts while it is high is discarded whole, with its credits
+  returned as for any discard and no event, even for a malformed TLP or a
+  Receiver Overflow.
 
 Buffer: cps_buf
 ---------------

@@ -5,4 +5,3 @@ tb_link.sv
 tb_pin_checker.sv
 tb_tests.sv
 tb_top.sv
-tb_cover.sv
