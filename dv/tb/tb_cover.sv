@@ -44,33 +44,61 @@ module tb_cover
   logic [NUM_PORTS-1:0][NUM_VC-1:0] bcast_copy;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ingress
-    for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
-      // A posted TLP leaves while the non-posted head to its egress has every
-      // older posted TLP behind it and waits only for the egress's credit
-      logic [NUM_EGRESS-1:0] starved;
+    // A posted TLP leaves while the non-posted head to its egress has every
+    // older posted TLP behind it and waits only for the egress's credit
+    logic [NUM_EGRESS-1:0] starved0;
+    logic [NUM_EGRESS-1:0] starved1;
 
-      for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_egress
-        assign starved[egress] = tb_top.u_dut.g_port[port].u_ord.g_vc[vc].u_vc.deq_valid
-            && !tb_top.u_dut.g_port[port].u_ord.g_vc[vc].u_vc.deq_bcast
-            && tb_top.u_dut.g_port[port].u_ord.g_vc[vc].u_vc.deq_cls == CLS_P
-            && tb_top.u_dut.g_port[port].u_ord.g_vc[vc].u_vc.deq_egress == PORT_W'(egress)
-            && tb_top.u_dut.g_port[port].u_ord.g_vc[vc].u_vc.head_valid[egress][CLS_NP]
-            && !tb_top.u_dut.g_port[port].u_ord.g_vc[vc].u_vc.head_killed[egress][CLS_NP]
-            && tb_top.u_dut.g_port[port].u_ord.g_vc[vc].u_vc.entry_preached[
-                tb_top.u_dut.g_port[port].u_ord.g_vc[vc].u_vc.head_entry[egress][CLS_NP][$clog2(vc == 0 ? HEAD_ENTRIES_VC0 : HEAD_ENTRIES_VC1)-1:0]]
-            && !tb_top.u_dut.g_port[port].u_ord.g_vc[vc].u_vc.credit_hdr[egress][CLS_NP];
+    for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_egress
+      logic                        posted_out0;
+      logic                        posted_out1;
+      logic [HEAD_ENTRIES_VC1-1:0] np_waiting1;
+
+      assign posted_out0 = tb_top.u_dut.g_port[port].u_ord.u_vc0.deq_valid
+          && !tb_top.u_dut.g_port[port].u_ord.u_vc0.deq_bcast
+          && tb_top.u_dut.g_port[port].u_ord.u_vc0.deq_cls == CLS_P
+          && tb_top.u_dut.g_port[port].u_ord.u_vc0.deq_egress == PORT_W'(egress);
+
+      assign starved0[egress] = posted_out0
+          && tb_top.u_dut.g_port[port].u_ord.u_vc0.head_valid[egress][CLS_NP]
+          && !tb_top.u_dut.g_port[port].u_ord.u_vc0.head_killed[egress][CLS_NP]
+          && tb_top.u_dut.g_port[port].u_ord.u_vc0.entry_preached[
+              tb_top.u_dut.g_port[port].u_ord.u_vc0.head_entry[egress][CLS_NP][$clog2(HEAD_ENTRIES_VC0)-1:0]]
+          && !tb_top.u_dut.g_port[port].u_ord.u_vc0.credit_hdr[egress][CLS_NP];
+
+      // VC1 keeps a queue per TC, so any TC head of the egress may be the one
+      for (genvar entry = 0; entry < HEAD_ENTRIES_VC1; entry++) begin : g_entry
+        assign np_waiting1[entry] = tb_top.u_dut.g_port[port].u_ord.u_vc1.entry_queued[entry]
+            && tb_top.u_dut.g_port[port].u_ord.u_vc1.entry_head[entry]
+            && !tb_top.u_dut.g_port[port].u_ord.u_vc1.entry_killed[entry]
+            && tb_top.u_dut.g_port[port].u_ord.u_vc1.entry_to[entry][egress]
+            && tb_top.u_dut.g_port[port].u_ord.u_vc1.entry_of[entry][CLS_NP]
+            && tb_top.u_dut.g_port[port].u_ord.u_vc1.wait_for[entry] == '0;
       end
 
-      assign posted_pass_starved[port][vc] = |starved;
+      assign posted_out1 = tb_top.u_dut.g_port[port].u_ord.u_vc1.deq_valid
+          && !tb_top.u_dut.g_port[port].u_ord.u_vc1.deq_bcast
+          && tb_top.u_dut.g_port[port].u_ord.u_vc1.deq_cls == CLS_P
+          && tb_top.u_dut.g_port[port].u_ord.u_vc1.deq_egress == PORT_W'(egress);
 
+      assign starved1[egress] = posted_out1 && np_waiting1 != '0
+          && !tb_top.u_dut.g_port[port].u_ord.u_vc1.credit_hdr[egress][CLS_NP];
+    end
+
+    assign posted_pass_starved[port] = {|starved1, |starved0};
+
+    for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
       assign nullify_after_cut[port][vc] = tb_top.u_dut.g_port[port].u_buf.g_vc[vc].u_vc.u_store.end_open
           && tb_top.u_dut.g_port[port].u_buf.g_vc[vc].u_vc.u_store.end_status == END_NULL
           && tb_top.u_dut.g_port[port].u_buf.g_vc[vc].u_vc.u_store.open_linked;
-
-      assign bcast_copy[port][vc] = tb_top.u_dut.g_port[port].u_ord.g_vc[vc].u_vc.deq_valid
-          && tb_top.u_dut.g_port[port].u_ord.g_vc[vc].u_vc.deq_bcast
-          && !tb_top.u_dut.g_port[port].u_ord.g_vc[vc].u_vc.deq_killed;
     end
+
+    assign bcast_copy[port][0] = tb_top.u_dut.g_port[port].u_ord.u_vc0.deq_valid
+        && tb_top.u_dut.g_port[port].u_ord.u_vc0.deq_bcast
+        && !tb_top.u_dut.g_port[port].u_ord.u_vc0.deq_killed;
+    assign bcast_copy[port][1] = tb_top.u_dut.g_port[port].u_ord.u_vc1.deq_valid
+        && tb_top.u_dut.g_port[port].u_ord.u_vc1.deq_bcast
+        && !tb_top.u_dut.g_port[port].u_ord.u_vc1.deq_killed;
   end
 
   // WINDOW REWRITE IN FLIGHT
