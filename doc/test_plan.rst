@@ -916,42 +916,58 @@ ends with PASS counts. A failed or undecided proof, or one that passes its
 ============== ============== ==================================================== ======================= ========================
 harness        unit           property                                             size                    engine and result
 ============== ============== ==================================================== ======================= ========================
-``buf_free``   cps_buf_free   every index is on the free list or held by one user  4 indices               abc pdr, unbounded
-                              (``cps_buf_free_checker``)
+``buf_free``   cps_buf_free   every index is on the free list or held by one user  4 indices, 2 returns,   abc pdr, unbounded
+                              (``cps_buf_free_checker``)                           rewind
 ``ord_vc``     cps_ord_vc     no request or completion is eligible or dispatched   2 entries, 2 egresses,  abc pdr, unbounded
                               ahead of an older posted TLP of its TC that it may   no broadcasts
                               not pass (``cps_ord_pass_checker``)
-``xbar_match`` cps_xbar_stream each stream accepts at most one egress, only one    2 streams, small build  smtbmc, k-induction,
-                              that granted it, and each egress is accepted by at                           depth 4
+``xbar_match`` cps_xbar_stream each stream accepts at most one egress, only one    2 streams, small build  abc pdr, unbounded
+                              that granted it, and each egress is accepted by at
                               most one stream
 ``tx_credit``  cps_tx_credit  credits sent and not returned never exceed what the  2 pending TLPs          smtbmc, bounded,
-                              partner advertised at link up                                                8 cycles
+                              partner advertised at link up                                                6 cycles
 ============== ============== ==================================================== ======================= ========================
+
+The whole target took 87 seconds of wall time with four jobs on our
+8-core machine, under a load of about 30 from other work. ``xbar_match`` is
+the longest at about 80 seconds, the others take under 10 seconds each.
 
 The harnesses keep to the units' contracts:
 
-- ``buf_free``: a user pops only from a non-empty list, gives back only
-  indices it holds, and rewinds to the mark only while none of the indices
-  popped since the mark has come back. The checker asserts these rules in
-  simulation, where the ingress store is the user.
+- ``buf_free``: a user pops only while the pick is valid, gives back only
+  indices it holds and each at most once a cycle, never marks and rewinds in
+  one cycle, and rewinds only while none of the indices popped since the
+  mark has come back. The pop of a rewind cycle is kept. The checker asserts
+  these rules in simulation, where the ingress store is the user.
 - ``ord_vc``: a queue model stands in for the VOQ, each queue in enqueue
   order, and dequeues a head only after it has been eligible. Killed heads and
-  broadcasts are left out.
+  broadcasts are left out. Since the VC1 queues are kept per TC, this harness
+  covers the VC0 unit only. The VC1 unit (``cps_ord_tc``) has no proof, and
+  its posted ordering is checked in simulation by ``cps_ord_tc_checker``.
 - ``xbar_match``: each egress's grant names one stream, as ``cps_xbar`` wires
-  them. The property holds in every state, so k-induction proves it at once.
+  them, and the source reset is known a cycle ahead. Since the accept rules
+  are registered, the property no longer holds in every state, so k-induction
+  fails on unreachable states and PDR proves it instead.
 - ``tx_credit``: one accept a cycle, only where the registered report covers
-  it, and no give-back of nullified TLPs. The partner returns only credits of
-  TLPs it was sent. The harness also asserts that the design's counters and
-  report agree with its partner model, which k-induction needs. The
-  induction did not finish within half an hour on our loaded machine, and
-  plain bounded checking reached only 7 cycles in 5 minutes, so the proof is
-  bounded to 8 cycles from reset. That covers the link coming up and five
-  accepts after the two cycles in which accepts are not charged, enough to
-  overrun a partner that advertised one header credit. It passed in 28
-  minutes of wall time on that machine, close to the proof's limit.
+  it after the credits of the accept of the last cycle, and no give-back of
+  nullified TLPs. The design charges an accept a cycle after it, so the
+  scheduler reserves those credits until the report shows them. The partner
+  returns only credits of TLPs it was sent. The harness also asserts that the
+  design's counters and report agree with its partner model, counting the
+  charge still in the register. With the charge register, the seventh cycle
+  alone took over two and a half minutes, so the proof is bounded to 6 cycles
+  from reset. That covers the link coming up and three charged accepts after
+  the two cycles in which accepts are not charged, enough to overrun a partner
+  that advertised one header credit. K-induction at depth 3 did not finish
+  within 4 minutes.
 
-The crossbar's progress bound (every eligible head accepted within a bound)
-is not proved, because the specification does not yet give the bound.
+The crossbar's bounded wait (an eligible head is accepted within 5,120 cycles
+on the small build, given in the interface document under "Ordering") is
+asserted by ``cps_xbar_checker`` in simulation but not proved.
+The bound depends on the grants of every egress arbiter, so a proof needs the
+whole ``cps_xbar`` with a rule on how often each egress grants, and a bounded
+run cannot reach 5,120 cycles. An unbounded proof at a reduced age limit was
+not attempted.
 
 Mutation testing
 ----------------

@@ -1,16 +1,16 @@
 // Proof harness of a free list with its ownership checker.
 module formal_buf_free #(
     parameter  int DEPTH   = 4,
+    parameter  int RETURNS = 2,
+    parameter  bit REWIND  = 1'b1,
     localparam int INDEX_W = $clog2(DEPTH)
 ) (
-    input logic               clk,
-    input logic               pop,
-    input logic               push_a,
-    input logic [INDEX_W-1:0] push_a_index,
-    input logic               push_b,
-    input logic [INDEX_W-1:0] push_b_index,
-    input logic               mark,
-    input logic               rewind
+    input logic                            clk,
+    input logic                            pop,
+    input logic [RETURNS-1:0]              push,
+    input logic [RETURNS-1:0][INDEX_W-1:0] push_index,
+    input logic                            mark,
+    input logic                            rewind
 );
   // Reset in the first cycle only
   logic rst_n = 1'b0;
@@ -22,37 +22,38 @@ module formal_buf_free #(
   logic               empty;
 
   cps_buf_free #(
-      .DEPTH(DEPTH)
+      .DEPTH  (DEPTH),
+      .RETURNS(RETURNS),
+      .REWIND (REWIND)
   ) u_free (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pop         (pop),
-      .pop_index   (pop_index),
-      .count       (count),
-      .empty       (empty),
-      .push_a      (push_a),
-      .push_a_index(push_a_index),
-      .push_b      (push_b),
-      .push_b_index(push_b_index),
-      .mark        (mark),
-      .rewind      (rewind)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pop       (pop),
+      .pop_index (pop_index),
+      .count     (count),
+      .empty     (empty),
+      .push      (push),
+      .push_index(push_index),
+      .mark      (mark),
+      .rewind    (rewind)
   );
 
   cps_buf_free_checker #(
       .DEPTH     (DEPTH),
+      .RETURNS   (RETURNS),
+      .REWIND    (REWIND),
       .ASSUME_USE(1'b1)
   ) u_checker (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .pop         (pop),
-      .pop_index   (pop_index),
-      .count       (count),
-      .push_a      (push_a),
-      .push_a_index(push_a_index),
-      .push_b      (push_b),
-      .push_b_index(push_b_index),
-      .mark        (mark),
-      .rewind      (rewind)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pop       (pop),
+      .pop_index (pop_index),
+      .count     (count),
+      .empty     (empty),
+      .push      (push),
+      .push_index(push_index),
+      .mark      (mark),
+      .rewind    (rewind)
   );
 
 endmodule

@@ -15,9 +15,9 @@ module formal_tx_credit
     input logic               tlp_end,
 
     // PARTNER
-    input logic [NUM_VC-1:0][NUM_CLS-1:0]      start_hdr,   // initial header credits, halved below
+    input logic [NUM_VC-1:0][NUM_CLS-1:0] start_hdr,  // initial header credits, halved below
     input logic [NUM_VC-1:0][NUM_CLS-1:0][9:0] start_data,
-    input logic [NUM_VC-1:0][NUM_CLS-1:0]      return_hdr,
+    input logic [NUM_VC-1:0][NUM_CLS-1:0] return_hdr,
     input logic [NUM_VC-1:0][NUM_CLS-1:0][3:0] return_data,
     input logic [NUM_VC-1:0][NUM_FC_TYPES-1:0] infinite
 );
@@ -31,18 +31,18 @@ module formal_tx_credit
   // PARTNER MODEL
   // Limits start at most half the counter range when the link comes up and
   // grow only by credits of TLPs that were charged and not yet returned.
-  logic [NUM_VC-1:0][NUM_CLS-1:0][ FC_HDR_W-1:0] hdr_limit;
-  logic [NUM_VC-1:0][NUM_CLS-1:0][FC_DATA_W-1:0] data_limit;
-  logic [NUM_VC-1:0][NUM_CLS-1:0][   FC_HDR_W:0] hdr_held;  // charged and not returned
-  logic [NUM_VC-1:0][NUM_CLS-1:0][  FC_DATA_W:0] data_held;
-  logic [NUM_VC-1:0][NUM_CLS-1:0][ FC_HDR_W-1:0] hdr_start;
-  logic [NUM_VC-1:0][NUM_CLS-1:0][FC_DATA_W-1:0] data_start;
-  logic [NUM_VC-1:0][NUM_FC_TYPES-1:0]           inf_q;
-  logic                                          link_was_up;
-  logic                                          live;
-  logic                                          charge_en;
-  logic                                          charge;
-  logic                                          acc_link_vc;
+  logic [NUM_VC-1:0][     NUM_CLS-1:0][ FC_HDR_W-1:0] hdr_limit;
+  logic [NUM_VC-1:0][     NUM_CLS-1:0][FC_DATA_W-1:0] data_limit;
+  logic [NUM_VC-1:0][     NUM_CLS-1:0][   FC_HDR_W:0] hdr_held;  // charged and not returned
+  logic [NUM_VC-1:0][     NUM_CLS-1:0][  FC_DATA_W:0] data_held;
+  logic [NUM_VC-1:0][     NUM_CLS-1:0][ FC_HDR_W-1:0] hdr_start;
+  logic [NUM_VC-1:0][     NUM_CLS-1:0][FC_DATA_W-1:0] data_start;
+  logic [NUM_VC-1:0][NUM_FC_TYPES-1:0]                inf_q;
+  logic                                               link_was_up;
+  logic                                               live;
+  logic                                               charge_en;
+  logic                                               charge;
+  logic                                               acc_link_vc;
 
   always_ff @(posedge clk) begin
     live        <= rst_n && link_up;
@@ -52,6 +52,32 @@ module formal_tx_credit
 
   assign acc_link_vc = acc_vc & vc1_en;
   assign charge = acc_valid && charge_en && link_up;
+
+  // CHARGE IN FLIGHT
+  // The design charges an accept to its counters a cycle after the partner
+  // model does, so the accept of the last cycle is held but not yet used.
+  logic                                       inflight;
+  logic                                       inflight_vc;
+  cls_e                                       inflight_cls;
+  logic [DCRD_W-1:0]                          inflight_dcrd;
+  logic [NUM_VC-1:0][NUM_CLS-1:0]             inflight_hdr;
+  logic [NUM_VC-1:0][NUM_CLS-1:0][DCRD_W-1:0] inflight_data;
+
+  always_ff @(posedge clk) begin
+    inflight      <= rst_n && charge;
+    inflight_vc   <= acc_link_vc;
+    inflight_cls  <= acc_cls;
+    inflight_dcrd <= acc_dcrd;
+  end
+
+  always_comb begin
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      for (int cls = 0; cls < NUM_CLS; cls++) begin
+        inflight_hdr[vc][cls]  = inflight && inflight_vc == 1'(vc) && inflight_cls == cls_e'(cls);
+        inflight_data[vc][cls] = inflight_hdr[vc][cls] ? inflight_dcrd : '0;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     for (int vc = 0; vc < NUM_VC; vc++) begin
@@ -70,7 +96,7 @@ module formal_tx_credit
           hdr_held[vc][cls]   <= '0;
           data_held[vc][cls]  <= '0;
         end else begin
-          hdr_limit[vc][cls]  <= hdr_limit[vc][cls] + FC_HDR_W'(returned_hdr);
+          hdr_limit[vc][cls] <= hdr_limit[vc][cls] + FC_HDR_W'(returned_hdr);
           data_limit[vc][cls] <= data_limit[vc][cls] + FC_DATA_W'(returned_data);
           hdr_held[vc][cls]   <= hdr_held[vc][cls] + (FC_HDR_W + 1)'(charged) - (FC_HDR_W + 1)'(returned_hdr);
           data_held[vc][cls]  <= data_held[vc][cls] + (FC_DATA_W + 1)'(charged ? acc_dcrd : '0)
@@ -84,19 +110,19 @@ module formal_tx_credit
   // DESIGN
   cps_credit_if crd ();
 
-  logic               pending_none;
-  logic               head_charged;
-  logic               head_vc;
-  cls_e               head_cls;
-  logic [ DCRD_W-1:0] head_dcrd;
-  logic [BEATS_W-1:0] head_beats;
+  logic                              pending_none;
+  logic                              head_charged;
+  logic                              head_vc;
+  cls_e                              head_cls;
+  logic [ DCRD_W-1:0]                head_dcrd;
+  logic [BEATS_W-1:0]                head_beats;
 
-  logic [NUM_VC-1:0][ FC_HDR_W-1:0] fc_ph;
-  logic [NUM_VC-1:0][FC_DATA_W-1:0] fc_pd;
-  logic [NUM_VC-1:0][ FC_HDR_W-1:0] fc_nph;
-  logic [NUM_VC-1:0][FC_DATA_W-1:0] fc_npd;
-  logic [NUM_VC-1:0][ FC_HDR_W-1:0] fc_cplh;
-  logic [NUM_VC-1:0][FC_DATA_W-1:0] fc_cpld;
+  logic [ NUM_VC-1:0][ FC_HDR_W-1:0] fc_ph;
+  logic [ NUM_VC-1:0][FC_DATA_W-1:0] fc_pd;
+  logic [ NUM_VC-1:0][ FC_HDR_W-1:0] fc_nph;
+  logic [ NUM_VC-1:0][FC_DATA_W-1:0] fc_npd;
+  logic [ NUM_VC-1:0][ FC_HDR_W-1:0] fc_cplh;
+  logic [ NUM_VC-1:0][FC_DATA_W-1:0] fc_cpld;
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_limit
     assign fc_ph[vc]   = hdr_limit[vc][CLS_P];
@@ -141,16 +167,23 @@ module formal_tx_credit
   );
 
   // SCHEDULER CONTRACT
-  // One accept a cycle, only where the registered report covers it, and
-  // only ends of accepted TLPs.
+  // One accept a cycle, only where the registered report covers it after
+  // the credits reserved for the accept of the last cycle, and only ends of
+  // accepted TLPs.
   logic [HCRD_W-1:0] report_hdr;
   logic [DCRD_W-1:0] report_data;
+  logic              reserved_hdr;
+  logic [DCRD_W-1:0] reserved_data;
 
-  assign report_hdr  = crd.hdr_avail[acc_vc][acc_cls];
-  assign report_data = crd.data_avail[acc_vc][acc_cls];
+  assign report_hdr    = crd.hdr_avail[acc_vc][acc_cls];
+  assign report_data   = crd.data_avail[acc_vc][acc_cls];
+  assign reserved_hdr  = acc_cls != 2'd3 && inflight_hdr[acc_link_vc][acc_cls];
+  assign reserved_data = acc_cls != 2'd3 ? inflight_data[acc_link_vc][acc_cls] : '0;
 
   u_accept_covered :
-  assume property (@(posedge clk) !rst_n || !acc_valid || (acc_cls != 2'd3 && report_hdr != '0 && acc_dcrd <= report_data));
+  assume property (@(posedge clk) !rst_n || !acc_valid || (acc_cls != 2'd3
+      && HCRD_W'(report_hdr) > HCRD_W'(reserved_hdr)
+      && (DCRD_W + 1)'(acc_dcrd) + (DCRD_W + 1)'(reserved_data) <= (DCRD_W + 1)'(report_data)));
   u_end_accepted :
   assume property (@(posedge clk) !rst_n || !tlp_end || !pending_none);
   u_vc_map_fixed :
@@ -165,34 +198,36 @@ module formal_tx_credit
     for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
       a_hdr_agrees :
       assert property (@(posedge clk) !rst_n
-          || FC_HDR_W'(hdr_limit[vc][cls] - u_credit.hdr_used[vc][cls]) == FC_HDR_W'(hdr_start[vc][cls] - FC_HDR_W'(hdr_held[vc][cls])));
+          || FC_HDR_W'(hdr_limit[vc][cls] - u_credit.hdr_used[vc][cls] - FC_HDR_W'(inflight_hdr[vc][cls]))
+          == FC_HDR_W'(hdr_start[vc][cls] - FC_HDR_W'(hdr_held[vc][cls])));
       a_data_agrees :
       assert property (@(posedge clk) !rst_n
-          || FC_DATA_W'(data_limit[vc][cls] - u_credit.data_used[vc][cls])
+          || FC_DATA_W'(data_limit[vc][cls] - u_credit.data_used[vc][cls] - FC_DATA_W'(inflight_data[vc][cls]))
           == FC_DATA_W'(data_start[vc][cls] - FC_DATA_W'(data_held[vc][cls])));
     end
   end
 
-  // The registered report never offers more than the partner has left,
-  // because limits only grow and it was computed from this cycle's counters
+  // The registered report never offers more than the partner has left and
+  // the reserved accept of the last cycle, because limits only grow and it
+  // was computed from the counters of the cycle before
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_report
     for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
       localparam fc_type_e HdrType = cls == 0 ? FC_PH : cls == 1 ? FC_NPH : FC_CPLH;
       localparam fc_type_e DataType = cls == 0 ? FC_PD : cls == 1 ? FC_NPD : FC_CPLD;
-      logic                 link_vc;
+      logic               link_vc;
       logic [ FC_HDR_W:0] hdr_free;
       logic [FC_DATA_W:0] data_free;
 
-      assign link_vc = 1'(vc) & vc1_en;
-      assign hdr_free = (FC_HDR_W + 1)'(hdr_start[link_vc][cls]) - hdr_held[link_vc][cls];
+      assign link_vc   = 1'(vc) & vc1_en;
+      assign hdr_free  = (FC_HDR_W + 1)'(hdr_start[link_vc][cls]) - hdr_held[link_vc][cls];
       assign data_free = (FC_DATA_W + 1)'(data_start[link_vc][cls]) - data_held[link_vc][cls];
 
       a_hdr_report :
       assert property (@(posedge clk) !rst_n || !charge_en || !link_up || inf_q[link_vc][HdrType]
-          || (FC_HDR_W + 1)'(crd.hdr_avail[vc][cls]) <= hdr_free);
+          || (FC_HDR_W + 1)'(crd.hdr_avail[vc][cls]) <= hdr_free + (FC_HDR_W + 1)'(inflight_hdr[link_vc][cls]));
       a_data_report :
       assert property (@(posedge clk) !rst_n || !charge_en || !link_up || inf_q[link_vc][DataType]
-          || (FC_DATA_W + 1)'(crd.data_avail[vc][cls]) <= data_free);
+          || (FC_DATA_W + 1)'(crd.data_avail[vc][cls]) <= data_free + (FC_DATA_W + 1)'(inflight_data[link_vc][cls]));
     end
   end
 

@@ -1,10 +1,9 @@
 [options]
 mode prove
 timeout 1800
-depth 4
 
 [engines]
-smtbmc yices
+abc pdr
 
 [script]
 read_slang -D CPS_BUILD_SMALL --top formal_xbar_match cps_pkg.sv cps_stream_if.sv cps_xbar_stream.sv xbar_match.sv
