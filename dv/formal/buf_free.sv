@@ -50,6 +50,7 @@ module formal_buf_free #(
       .pop_index (pop_index),
       .count     (count),
       .empty     (empty),
+      .free_map  (u_free.free_map),
       .push      (push),
       .push_index(push_index),
       .mark      (mark),

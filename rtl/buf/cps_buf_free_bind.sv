@@ -10,6 +10,7 @@ bind cps_buf_free cps_buf_free_checker #(
     .pop_index (pop_index),
     .count     (count),
     .empty     (empty),
+    .free_map  (free_map),
     .push      (push),
     .push_index(push_index),
     .mark      (mark),

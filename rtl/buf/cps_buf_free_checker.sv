@@ -14,6 +14,7 @@ module cps_buf_free_checker #(
     input logic [INDEX_W-1:0]              pop_index,
     input logic [COUNT_W-1:0]              count,
     input logic                            empty,
+    input logic [  DEPTH-1:0]              free_map,
     input logic [RETURNS-1:0]              push,
     input logic [RETURNS-1:0][INDEX_W-1:0] push_index,
     input logic                            mark,
@@ -39,6 +40,7 @@ module cps_buf_free_checker #(
   logic               push_free;  // a return of an index that is not held
   logic               push_twice;  // two returns of one index in a cycle
   logic [COUNT_W-1:0] held_count;
+  logic [  DEPTH-1:0] listed;  // on the bitmap or the pick
 
   assign check_on  = reset_seen && rst_n;
   assign mark_on   = REWIND && mark;
@@ -58,6 +60,11 @@ module cps_buf_free_checker #(
         pushed[push_index[port]] = 1'b1;
       end
     end
+  end
+
+  always_comb begin
+    listed = free_map;
+    if (!empty) listed[pop_index] = 1'b1;
   end
 
   always_comb begin
@@ -89,6 +96,21 @@ module cps_buf_free_checker #(
   a_pop_free :
   assert property (@(posedge clk) !check_on || !pop || !held[pop_index])
   else $error("index %0d handed out while it is held", pop_index);
+
+  a_list_free :
+  assert property (@(posedge clk) !check_on || listed == ~held)
+  else
+    $error(
+        "free list %h and pick %0d (valid %b) do not hold exactly the indices not held, %h",
+        free_map,
+        pop_index,
+        !empty,
+        held
+    );
+
+  a_pick_apart :
+  assert property (@(posedge clk) !check_on || empty || !free_map[pop_index])
+  else $error("pick %0d is also on the bitmap", pop_index);
 
   a_count_free :
   assert property (@(posedge clk) !check_on || count == COUNT_W'(DEPTH) - held_count)
