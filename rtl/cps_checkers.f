@@ -5,6 +5,7 @@ rtl/rx/cps_rx_bind.sv
 rtl/buf/cps_buf_checker.sv
 rtl/buf/cps_buf_bind.sv
 rtl/buf/cps_buf_free_checker.sv
+rtl/buf/cps_buf_free_bind.sv
 rtl/tx/cps_tx_checker.sv
 rtl/tx/cps_tx_bind.sv
 rtl/xbar/cps_xbar_checker.sv

@@ -5,3 +5,4 @@ tb_link.sv
 tb_pin_checker.sv
 tb_tests.sv
 tb_top.sv
+tb_cover.sv
