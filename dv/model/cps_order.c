@@ -4,6 +4,20 @@
 
 #include "cps_model_int.h"
 
+/* The testbench's C++ build compiles this file as C++, and the DPI header
+ * is not on the plain C model build's path, so the two DPI functions that
+ * live here get C linkage from their own declarations. */
+#ifdef __cplusplus
+extern "C" {
+#endif
+int cm_stream_of(int port, int dw0, int dw1, int dw2);
+int cm_idle_cause(int port, int busy_streams, int room_vc0_ph, int room_vc0_pd, int room_vc0_nph, int room_vc0_npd,
+                  int room_vc0_cplh, int room_vc0_cpld, int room_vc1_ph, int room_vc1_pd, int room_vc1_nph,
+                  int room_vc1_npd, int room_vc1_cplh, int room_vc1_cpld);
+#ifdef __cplusplus
+}
+#endif
+
 /* STORE OF EXPECTED TLPS */
 cm_exp_t *cm_exp_new(int src, uint64_t src_seq, int vc, const cps_tlp_t *tlp, cm_cycle_t sop, cm_cycle_t eop) {
   cm_exp_t *exp = (cm_exp_t *)calloc(1, sizeof(cm_exp_t));
