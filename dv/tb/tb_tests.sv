@@ -149,7 +149,7 @@ module tb_tests
       if (waits < 3 || waits > 4) begin
         tb_error($sformatf("APB %04x: pready after %0d access cycles, not 3 or 4", request.address, waits));
       end
-      if (request.write) cm_apb_write(request.address, request.value, request.strobe, done_cycle - waits, done_cycle);
+      if (request.write) cm_apb_write(request.address, request.value, request.strobe, done_cycle - longint'(waits), done_cycle);
       else if (!request.unchecked) begin
         status = cm_apb_read(request.address, read_value, done_cycle);
         if (status == 1) begin

@@ -387,7 +387,7 @@
       src = tb_probe_read(wait_probe_src[index]);
       vc = tb_probe_read(wait_probe_vc[index]);
       acc = tb_probe_read(wait_probe_acc[index]);
-      if (valid != 1 || src != WAIT_STREAM || vc != 0) continue;
+      if (valid != 1 || src != longint'(WAIT_STREAM) || vc != 0) continue;
       if (acc == 1) wait_stream_accepts.push_back(cycle);
       if (wait_accepted[index] >= 0) continue;
       if (wait_declined[index] >= 0 && cycle - wait_last_offer[index] > wait_gap[index])
@@ -401,7 +401,7 @@
     if (tb_probe_read(wait_probe_stream_valid) == 1 && tb_probe_read(wait_probe_stream_ready) == 1 &&
         wait_stream_accepts.size() != 0)
       void'(wait_stream_accepts.pop_front());
-    late = wait_stream_accepts.size() != 0 && cycle - wait_stream_accepts[0] > WAIT_LEAVE;
+    late = wait_stream_accepts.size() != 0 && cycle - wait_stream_accepts[0] > longint'(WAIT_LEAVE);
     if (wait_stream_accepts.size() != 0 && cycle - wait_stream_accepts[0] > wait_leave_worst)
       wait_leave_worst = cycle - wait_stream_accepts[0];
     for (int index = 0; index < 3; index++)
@@ -506,7 +506,7 @@
         waited = (wait_accepted[index] < 0) ? cycle - wait_declined[index] : wait_accepted[index] - wait_declined[index];
         if (wait_accepted[index] < 0 && cycle - wait_last_offer[index] > wait_gap[index])
           wait_gap[index] = cycle - wait_last_offer[index];
-        if (wait_gap[index] > WAIT_OFFER_GAP || wait_late_leave[index]) begin
+        if (wait_gap[index] > longint'(WAIT_OFFER_GAP) || wait_late_leave[index]) begin
           excused++;
           $display("NOTE round %0d: the read to egress %0d waited %0d cycles with %0d cycles between grants%s", round,
                    wait_egress(index), waited, wait_gap[index],
