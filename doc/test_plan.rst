@@ -1001,11 +1001,14 @@ design (``dv/mutants/prove.py``, with a miter under sby or with eqy), or a
 waiver with its reason in ``dv/mutants/waivers.tsv``. At most two rows may be
 waived, and ``make mutants`` refuses a third.
 
-The table has 30 rows, 15 of them in control logic. Every row still finds
-the line it was drawn on, so none has left the table, and the table gives
-each row's line in today's tree. ``make mutants`` on today's tree kills 25
-rows, and every killed row is in CI. Five survive. Three of them are proved
-equivalent and two are waived:
+The scheduler and crossbar rewrites removed the lines of D1_13, D1_20 and
+D1_28, and the VC1 queues per TC removed that of D1_12, so those rows left
+the table. The third draw (``D3_01`` to ``D3_04``, two in control logic)
+brought it back to 30 rows. ``make mutants`` on the tree of this release
+kills 24 rows (D3_02 by ``flush_stall`` and D3_04 by ``sched_tc_guard``,
+which the unit tests drawn for them do not catch), and every killed row is in
+CI. Six survive. Three of them are proved equivalent, two are waived, and
+D3_01 has no test yet:
 
 ====== ================== ====================================================
 row    outcome            reason
@@ -1020,11 +1023,15 @@ D1_08  waived             the line only changes an elaboration check that
                           both builds pass either way
 D1_30  waived             a reset value of the routing copy that no request
                           can read
+D3_01  survives           the change marks every accepted TLP as not stored
+                          when the guard band counts a stream's busy time, so
+                          the guard only gets more careful; a test that a
+                          stored TLP accepted behind a long one still starts
+                          before a slot it fits is not written
 ====== ================== ====================================================
 
-Rows D1_05 and D1_28 (crossbar stream) are killed by the accept checks of the
-crossbar unit test, D1_05 by the round-robin case and D1_28 by the accept
-rule. D1_21 (AER severity) is killed by ``cfg_func``, which passes on the
+Row D1_05 (crossbar stream) is killed by the round-robin case of the
+crossbar unit test. D1_21 (AER severity) is killed by ``cfg_func``, which passes on the
 unchanged tree, so it runs that test instead of ``cfg_strobes``. D1_25 sits on
 the write mask of the 64-word register file. After the RAM wrappers grew, the
 nearest copy of its text was the 32-word file's mask, and the row was run

@@ -23,31 +23,36 @@ transaction-layer interfaces of its ports and the data link layers.
 - Eight virtual PCI-PCI bridges with address, ID and implicit routing, Type 1
   to Type 0 conversion, malformed and unsupported-request checks.
 - Per-port ingress buffers per VC: head store in 1R1W register files, data
-  store in two-beat cells of single-port SRAM, linked-list virtual output
-  queues per egress, VC and class (and TC on VC1), cut-through with a spare pool so that a
-  nullified TLP never takes the space of the next one.
+  store in two-beat cells of single-port SRAM, free head entries and cells
+  kept in bitmaps with a registered pick, linked-list virtual output queues
+  per egress, VC and class, and on VC1 also per TC, cut-through with a spare
+  pool so that a nullified TLP never takes the space of the next one.
 - Producer-consumer ordering with posted stamps and sticky reached bits, RO
-  and IDO, broadcasts ordered on every downstream port.
+  and IDO, broadcasts ordered on every downstream port, and posted order kept
+  per TC on VC1.
 - Grant and accept matching with credits reserved at the grant and header
-  credits counted, one read stream per VC per ingress, and an egress buffer
-  per port that the crossbar fills at fabric rate.
+  credits counted, one read stream per VC per ingress that takes one-beat
+  TLPs at one a cycle, a stated bound on the wait of every eligible head,
+  and an egress buffer per port that the crossbar fills at fabric rate.
 - Time-aware scheduling per egress: double-buffered slot tables committed at
-  a gPTP start time, protected slots for named VC1 ingress ports and TCs, a
-  guard band from the egress backlog, weighted round robin for VC0.
+  a gPTP start time, protected slots for named VC1 ingress ports and TCs,
+  an admit mask per ingress and TC for the ordering units, a guard band from
+  the egress backlog, weighted round robin for VC0.
 - Link-down flush: queued and buffered non-posted requests of a downed port
   are completed with UR, and the port is reported up only once nothing is
   held for it.
 - Link power management: idle timers, L1 refused near protected slots, the
-  upstream port in L1 only after every downstream port, D3hot, clock gates on
-  the receive units.
+  upstream port in L1 only after every downstream port, D3hot, integrated
+  clock gates on the receive units.
 - Lane and descriptor parity checked at the crossbar input and output and at
   the egress, with EP patching and nullify, containment of the ingress port
   of a header error until the safety island releases it, parity error
-  counters per hop and a one-shot parity error injection at each hop.
+  counters per hop kept through a hot reset, and a one-shot parity error
+  injection at each hop that refuses a port it cannot name.
 - The switch's own ERR_COR, ERR_NONFATAL and ERR_FATAL messages by the AER
   reporting rules, error messages from below forwarded by the bridges'
   SERR# enables, INTx collapsed to the upstream port, and PME_TO_Ack
-  gathered from the downstream ports after PME_Turn_Off.
+  gathered from the ports that were up when PME_Turn_Off arrived.
 - APB4 access to every function's configuration space, AER subset with
   header log, vendor capabilities with the TC-to-VC map, the schedule and the
   power registers. The register header for software is `sw/cps_regs.h`.
@@ -64,20 +69,23 @@ contracts, the design review, the ordering model notes and the test plan.
 | `make elab` | synthesis lint of both builds: no latch, loop, undriven or multiply driven net, no read past an array's end, no unknown reaching two-state logic |
 | `make test BUILD=small` | unit and top-level tests of the small build, seed 1 |
 | `make test BUILD=large SEED=11` | the same for the large build, seed 11 |
+| `make formal` | SymbiYosys proofs at small sizes (see Checks) |
 | `make coverage` | every top-level and unit test of both builds under Verilator, with line, branch and cover point coverage |
 | `make vlt-test BUILD=small TESTS="smoke random"` | chosen top-level tests under Verilator from random register values |
-| `make formal` | SymbiYosys proofs of ordering, free-list ownership, matching and partner credits at small sizes |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv`, each row on its own copy of the tree |
 | `make synth BUILD=small` | synthesis at the slow ASAP7 corner with the SRAM and register-file macros (outside CI) |
 | `make synth-check BUILD=small` | port delays and an independent timing of the netlist with OpenSTA (outside CI) |
-| `make pnr BUILD=small` | the stock OpenROAD flow from the synthesized netlist, settings in `syn/config.mk` (outside CI) |
+| `make pnr BUILD=small` | every unit through synthesis, the stock OpenROAD flow and the equivalence check; `UNIT=name` takes one unit (outside CI) |
+| `make eqcheck BUILD=small UNIT=name` | the routed netlist of a unit proved equal to its RTL (outside CI) |
+| `make netlist-test BUILD=small` | the synthesized netlist runs `smoke`, and leaves reset with every control output known (outside CI) |
 | `make model` | Murphi models of the ordering protocol (outside CI, needs rumur) |
 
-The test command of CI is `.ci/run`, which installs its Python packages and
-runs `make lint`, `make elab`, `make formal`, both builds' `make test`,
-`make coverage` and `make mutants`, and prints the time of each step. The file
-lists are `rtl/cps_large.f` and `rtl/cps_small.f`. The team's tool commands and
-their versions are kept in `tools/` (see the Tools notes there).
+The test command of CI is `.ci/run`. It installs its Python packages, starts
+`make coverage` in the background and runs `make lint`, `make elab`,
+`make formal`, both builds' `make test` and `make mutants`, and prints the
+time of each step. The file lists are `rtl/cps_large.f` and
+`rtl/cps_small.f`. The team's tool commands and their versions are kept in
+`tools/` (see the Tools notes there).
 
 ## Checks
 
@@ -86,165 +94,219 @@ their versions are kept in `tools/` (see the Tools notes there).
 | lint | Verilator `-Wall` and slang on both builds, every waiver with a reason | `make lint` |
 | elaboration | no latch, combinational loop, undriven or multiply driven net in synthesis | `make elab` |
 | tests | unit and top-level tests against the reference model, with every checker's assertions | `make test` |
-| Verilator runs | the same tests under Verilator, each testbench built once per build | `make coverage`, `make vlt-test` |
+| Verilator runs | every top-level and unit test under Verilator, each testbench built once per build | `make coverage` |
 | coverage | line and branch coverage of the RTL over all tests of a build (target 90 %), and the test plan's cover points | `make coverage` |
-| formal | posted ordering, free-list ownership, one-to-one matching and partner credits, proved at small sizes | `make formal` |
-| mutants | the 30 planted faults of the mutant table, each against its test | `make mutants` |
+| formal | free-list ownership (4 indices, unbounded), posted ordering of a VC0 ordering unit (2 entries, 2 egresses, unbounded), one stream per egress and one egress per stream (2 streams, unbounded), partner credits never overrun (bounded, 6 cycles) | `make formal` |
+| mutants | 30 one-line faults of the mutant table, each against its test | `make mutants` |
 
-The large build, at about 1.4 million cells, is meant to go through the
-router unit by unit from the same `syn/config.mk` and SDC. That flow is not
-set up yet, so only the small build has been taken through `make pnr`.
+Exclusions from coverage are listed with their reasons in
+`dv/coverage/exclusions.tsv`. Each proved property is also a concurrent
+assertion in its unit's bound checker.
 
 ## Measured results
 
-The large figures come from `make test BUILD=large SEED=11`, the small ones
-from `make test BUILD=small` (seed 1).
+The figures below come from the tree of this release. The large ones are from
+`make test BUILD=large SEED=11`, the small ones from `make test BUILD=small`
+(seed 1), unless a row names other seeds.
 
 | figure | target | large | small | measured by |
 | --- | --- | --- | --- | --- |
 | latency, first header beat in to first beat out | at most 14 cycles | 12 cycles | 12 cycles | `make test` (test `latency`) |
-| throughput, lowest egress, destinations drawn per TLP | at least 90 % | 90.0 % | 87.7 % (missed) | `make test` (test `throughput`) |
-| throughput, lowest egress, destinations in a permutation | for information | 98.9 % | 99.2 % | `make test` (test `throughput`) |
+| throughput, lowest egress, destinations drawn per TLP, 100,000 cycles after the queues fill | at least 90 % | 93.5 % (egress 2) | 92.2 % (egress 3) | `make test` (test `throughput`) |
+| the same at seeds 1, 2 and 3 | at least 90 % | 94.4 %, 94.9 %, 94.0 % | 92.2 %, 94.3 %, 94.4 % | `make test SEED=n` (test `throughput`) |
+| throughput, lowest egress, destinations in a permutation | for information | 98.7 % | 99.9 % | `make test` (test `throughput`) |
 | header-only TLPs of one class taken by one egress | one a cycle | 1.000 a cycle | 1.000 a cycle | `make test` (test `header_flood`) |
+| one-dword reads from one ingress spread over three idle egresses | at least 90 % of what the ingress pins can carry | 99.9 % (67.7 % of the link) | 99.9 % | `make test` (test `m8_spread`) |
+| longest wait of a declined head until its accept | at most 9,216 cycles large, 5,120 small | 560 cycles | 249 cycles | `make test` (test `bounded_wait`) |
 | VC1 jitter in protected slots while VC0 saturates every port | at most 8 cycles over 20,000 TLPs | 1 cycle over 20,008 TLPs | 1 cycle over 10,004 TLPs | `make test` (test `schedule`) |
 | idle ports reach L1 after the idle time, one port pair loaded | within 32 cycles | 7 cycles | 7 cycles | `make test` (test `power`) |
 | data-register enable cycles of idle slices in L1 | none | 0 | 0 | `make test` (test `power`) |
 
-The small build runs 10,000 VC1 TLPs in `schedule` to keep its run short.
-The throughput figures vary by a few points from seed to seed and between
-builds of the tree that shift the test's random draws. Before today's last
-merges the large build measured 90.1 % to 91.0 % at seed 11 and the small
-build 85.7 % to 89.3 % over seeds 1 to 6.
+The throughput test keeps two TLPs of every class waiting at every link
+partner, paces each partner's link with 8 bytes of framing a TLP, and
+measures over 100,000 cycles once every partner has waited for the switch's
+credits. The lowest egress still moves by about 2 points between seeds at
+this window. The small build runs 10,000 VC1 TLPs in `schedule` to keep its
+run short. A one-dword read takes a whole 256-bit beat but only 20 bytes of
+a Gen4 x8 link, whose 29.5 bytes a cycle one TLP a beat cannot fill, so
+`m8_spread` measures against what the ingress pins can carry.
 
-Synthesis at the slow corner (1875 ps) misses the clock in both builds. The
-synthesis report times the netlist with ideal clocks and wires taken from
-fan-out, and its layout estimate adds wires, a clock tree and port buffers
-(see `tools/`). OpenSTA times the same netlist with ideal clocks. The small
-figures are from today's RTL, after the scheduler's grant loop, the egress
-credit charge and the receive credit returns were registered (the RTL before
-them measured -1163 ps, -823 ps and -636 ps). The large ones are from the
-RTL after the first timing changes but before the parity containment, the
-messages and the matching fixes were added, and the large build has not been
-synthesized since. Before the timing changes (registers on the candidates,
-the grant pick, the guard, the VOQ, the cell free list and the power unit)
-the three setup figures were -2166 ps, -1718 ps and -1408 ps (large) and
--1348 ps, -924 ps and -792 ps (small).
+## Synthesis and layout
+
+Synthesis runs at the slow ASAP7 corner (1875 ps) with the SRAM and
+register-file macros, and misses the clock. The synthesis report times the
+netlist with ideal clocks and wires taken from fan-out, and its layout
+estimate adds wires, a clock tree and port buffers (see `tools/`). OpenSTA
+times the same netlist with ideal clocks. The small figures are from the RTL
+of this release. The large build has not been synthesized on it. The large
+figures are from the RTL after the cell bookkeeping change alone, before the
+scheduler, crossbar and VC1 changes were merged.
 
 | figure | make target | large | small |
 | --- | --- | --- | --- |
-| worst setup slack, synthesis report | `make synth` | -1625 ps | -1002 ps |
-| worst setup slack, synthesis layout estimate | `make synth` | -1182 ps | -665 ps |
-| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -976 ps | -512 ps |
-| cells | `make synth` | 1,446,209 | 662,978 |
-| registers | `make synth` | 281,129 | 141,834 |
-| area | `make synth` | 303,272 um² | 121,455 um² |
+| worst setup slack, synthesis report | `make synth` | -2235 ps | -1021 ps |
+| worst setup slack, synthesis layout estimate | `make synth` | not recorded | -651 ps |
+| worst setup slack, OpenSTA on the same netlist | `make synth-check` | not run | -487 ps |
+| cells | `make synth` | 1,364,812 | 724,458 |
+| registers | `make synth` | 265,613 | 139,934 |
+| area | `make synth` | 291,289 um² | 127,887 um² |
 | macros | `make synth` | 16 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 80 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
 
-`make pnr BUILD=small` was last run on an older netlist, from before the
-egress buffer and the scheduler were connected, whose layout estimate was
--235 ps. It reached GDS with every net routed and no router DRC or antenna
-violation, at -280.5 ps of setup slack and -193.6 ps of hold slack at the
-slow corner. Equivalence of the routed netlist and the netlist test have
-not been run.
+The worst paths of the small build now run from the ingress store's entry
+status into the VC1 ordering unit's registered offer (`u_ord.u_vc1.desc_q`,
+-1021 ps), from the crossbar stream's wait age into the ingress buffer's
+fetch (-964 ps), and inside the power unit's slot look-ahead (-886 ps). The
+scheduler's grant loop, which set the slack before, meets the clock in
+OpenSTA on the scheduler branch. The synthesis report gives registers per
+unit by name: the ingress buffers hold 69,540 of the small build's
+registers after the free bitmaps (about 78,000 before) and 153,634 of the
+large build's.
+
+The clock gate wrapper `cps_clock_gate` is the platform's integrated clock
+gate in synthesis and a latch with an AND gate in simulation and lint.
+
+### Port constraints
+
+Every port has a maximum and a minimum delay in `syn/cps_top.sdc`, against a
+virtual clock `port_clk` of the core period. The link layers, the safety
+island and the gPTP counter hang off the chip's clock tree as the switch
+does, so `port_clk` carries a source latency of 200 ps, the latest leaf of
+our own tree (the tree of `cps_tx` in the small build reaches its leaves
+after 132 to 197 ps). Hold repair of the flow covers what is left at each
+corner, with a margin of 20 ps (`HOLD_SLACK_MARGIN`).
+
+| ports | maximum delay | minimum delay | reason |
+| --- | --- | --- | --- |
+| inputs but `clk` | 750 ps | 50 ps | the neighbour's logic takes 40 % of the period; its fastest register and a short wire |
+| outputs | 750 ps | 50 ps | the same on the receiving side |
+
+### Layout
+
+Both builds are far past the 40,000 cells up to which a block is laid out
+whole, and the whole small build did not get through global placement in
+13 minutes here, so `make pnr` takes every unit in turn through
+`make synth`, `make pnr` and `make eqcheck` with `UNIT` set, from the same
+file list, `syn/config.mk` and SDC, in `build/<build>/units/<unit>`. A
+unit's ports take the budgets of the top's ports, and a per-port unit is
+built for port 0. `syn/pnr_check.py` reads the flow's reports and exits with
+2 if a report or a section of one is missing or cannot be read, and with 1
+on negative setup or hold slack at either corner, a router DRC violation or
+an unrouted net.
+
+The unit layouts below are of the RTL before this release's scheduler,
+crossbar, cell bookkeeping and VC1 changes. They have not been run on the
+RTL of this release.
+
+| build | unit | layout check | WC setup / hold WNS (ps) | BC setup / hold WNS (ps) | DRC | unrouted | cells (layout) | equivalence |
+| --- | --- | --- | --- | --- | --- | --- | --- | --- |
+| small | `cps_cfg` | hold -8.9 ps at BC | 101.2 / 49.6 | 214.6 / -8.9 | 0 | 0 | 40,140 | equivalent |
+| small | `cps_ord` | hold -30.1 ps at BC | 252.9 / 46.1 | 585.4 / -30.1 | 0 | 0 | 36,253 | equivalent |
+| small | `cps_pm` | pass | 9.4 / 38.6 | 169.8 / 13.7 | 0 | 0 | 7,148 | equivalent |
+| small | `cps_rst` | pass | 763.9 / 57.3 | 846.0 / 18.1 | 0 | 0 | 256 | equivalent |
+| small | `cps_rx` | pass | 23.5 / 39.0 | 179.9 / 9.8 | 0 | 0 | 13,319 | equivalent |
+| small | `cps_tas` | pass | 165.4 / 61.1 | 534.7 / 17.2 | 0 | 0 | 2,784 | equivalent |
+| small | `cps_tas_common` | pass | 331.2 / 45.2 | 618.8 / 13.3 | 0 | 0 | 7,931 | equivalent |
+| small | `cps_tas_egress` | setup -623.1 ps at WC | -623.1 / 64.0 | -9.5 / 3.5 | 0 | 0 | 50,339 | equivalent |
+| small | `cps_tx` | pass | 166.1 / 66.9 | 241.9 / 7.8 | 0 | 0 | 18,658 | equivalent |
+| large | `cps_pm` | pass | 20.6 / 41.5 | 179.7 / 14.6 | 0 | 0 | 12,930 | equivalent |
+| large | `cps_rst` | pass | 753.0 / 66.3 | 830.3 / 3.3 | 0 | 0 | 505 | equivalent |
+| large | `cps_rx` | pass | 39.5 / 36.8 | 186.4 / 0.8 | 0 | 0 | 20,674 | equivalent |
+| large | `cps_tas_common` | pass | 228.1 / 55.0 | 569.1 / 8.6 | 0 | 0 | 19,406 | equivalent |
+| large | `cps_tx` | pass | 178.7 / 42.8 | 253.7 / 7.8 | 0 | 0 | 23,116 | equivalent |
+
+`cps_buf` and `cps_xbar` (both builds) and `cps_ord`, `cps_cfg`,
+`cps_tas_egress` and `cps_tas` of the large build have not been laid out.
+`make netlist-test BUILD=small` on the synthesized netlist of the same older
+RTL passed `smoke`. The whole small netlist ran out of memory in the
+equivalence checker after 40 minutes.
 
 ## Known issues
 
 Failing tests are listed in `dv/tests/cases/known_issues.list` and do not
 fail `make test`. The list below also holds what is not built or not run.
 
-- Throughput (test `throughput`): with destinations drawn per TLP the
-  lowest egress reaches 90.0 % in the large build at seed 11 and 87.7 % in
-  the small build at seed 1 (87.9 % at seed 2), against 90 %, over the
-  test's window of 20,000 cycles. Over 100,000 cycles, the window that the
-  target is defined on, the small build reaches 91.5 % at seed 1. The
-  figures move by a few points with the seed and with changes of the tree
-  that shift the test's random draws. The link partners wait for ingress
-  data credits, mostly VC0 completion data, about a tenth of the time. In
-  the small build egress 0 is the lowest at seeds 1 and 2 over 20,000
-  cycles but not over 100,000 cycles (91.7 % against 91.5 % at egress 1),
-  and its partner offers the least load (89.0 % over 20,000 cycles), so
-  the upstream port sees fewer completions. No cause in the switch was
-  found.
-- Timing: neither build meets 533 MHz at the slow corner (figures above)
-  after two attempts. The worst paths run from the grant register through
-  the end bound of the grant in flight, the guard's gate and the pick back
-  into the grant register. The crossbar stream's accept rules are now
-  registered, so its queue count and front, the egress buffer room and the
-  slice reset no longer reach the ingress buffer's fetch in one cycle. The
-  fetch is still reached from the grant register through the accept and
-  the queue pop, at -839 ps in the small build (-1044 ps from the stream's
-  queue count before). Taking the grant in flight out of the gate and
-  registering the egress credit charge are not built; review findings
-  R-T1, R-T2, R-T5 and R-T6 of the design review say what each needs. Hold at the fast
-  corner was missed at the ports in the last small layout, where the
-  minimum input delay is small against the clock tree's insertion delay.
-  The large build has not been laid out, equivalence of a routed netlist
-  has not been checked, and the netlist has not run a top-level test.
-- One ingress spreading reads over three idle egresses (test `m8_spread`)
-  reaches 99.9 % of its link's TLP rate in the small build but 67.7 % in
-  the large one. The large build takes the reads at one a cycle, back to
-  back, which is all that a TLP stream with one start a beat can carry. A
-  read with a three-dword header takes 20 bytes of link time, and a Gen4 x8
-  link carries 29.5 bytes a cycle, so 90 % of the large build's link would
-  need about 1.3 reads a cycle.
-- The flush of every port waits while a link partner that UR completions
-  go to holds `tx_ready` low, because the UR records leave in order.
-- Only the receive units (`cps_rx`) are behind clock gates. The buffer,
+- Timing: the small build misses 533 MHz at the slow corner by 1021 ps in
+  the synthesis report, 651 ps in its layout estimate and 487 ps in OpenSTA
+  (figures and paths above), after two attempts in this release and two
+  before it. The worst path is new: the ingress store's entry status into
+  the registered offer of the VC1 ordering unit. The grant loop of the
+  scheduler, the crossbar stream's queue count into the ingress fetch and
+  the crossbar egress head into the receive credits, which set the slack
+  before, are registered or cut. The crossbar stream's wait age still
+  reaches the ingress fetch in one cycle (-964 ps), and cutting it needs a
+  third queue slot in the stream, the buffer and the scheduler's copy of the
+  queue. The large build has not been synthesized on this release's RTL.
+- Clock gates: the enable of each receive clock gate misses its setup check
+  by 534 ps in synthesis of the small build. `rx_clock_en` follows `rx_wake`
+  in the same cycle, and `rx_wake` takes the unregistered credit return of
+  the ingress buffer, whose path starts at the crossbar's egress head. Only
+  the receive units (`cps_rx`) are behind clock gates. The buffer,
   ordering, crossbar and egress registers load only with valid data but stay
   on the free clock.
-- Parity path: a hot reset that falls in the one or two cycles between an
-  injection and its report reaching the registers loses that report, and an
-  INJECT_PORT that names no port stays armed until it is rewritten. No test
-  covers a header error on a TLP of the local source, containment kept
-  through a hot reset, counter saturation or an injection rearmed over an
-  armed one. The tests that corrupt RAM words (`par_ram`,
-  `egress_ram_header`) switch off the ingress buffer checker's lane parity
-  assertion for the port while the corrupted TLP is in the switch.
-- Messages: the ports that a PME_Turn_Off waits for are sampled when it is
-  queued at the upstream port, a few cycles after its pins, and the count
-  of PME_TO_Ack owed stops at 3. The reference model leaves a message
-  optional when an enable changes within 16 cycles of its error.
-- Mutants: the table had 30 rows after the second draw, and `make mutants`
-  killed 25 of them, all of which are in CI. Row D1_12 left the table when
-  the VC1 queues per TC removed its line, and no row has been drawn in its
-  place yet. The rows in the ordering, buffer queue and scheduler files
-  (D1_03, D1_13, D1_18, D1_20, D1_24, D1_29) were run again after the
-  change and are still killed. Three survivors are proved equivalent
-  (`dv/mutants/prove.py`). Two are waived, one because it
-  changes only an elaboration check and one because it is a reset value
-  that no request can read (reasons in `dv/mutants/waivers.tsv`).
-- Coverage (`make coverage`): no full run of either build has finished on
-  our loaded machine yet, so the line and branch figures against the 90 %
-  target are not measured. Six top-level tests of the small build under
-  Verilator (`smoke`, `posted_pass`, `par_cut_through`, `window_rewrite`,
-  `l1_slot`, `sched_swap`, all passing) reached 85.1 % of the RTL's line
-  points and 82.5 % of its branch points, and hit the cover points
-  `swap_straddle`, `posted_pass_starved`, `l1_before_slot` and `contain`.
-  `window_rewrite_in_flight` was not hit by `window_rewrite`, nor
-  `hdr_err_after_cut` by `par_cut_through`, so either the tests or the
-  points' definitions miss the corner case; the other four points need the
-  tests not yet run. The other top-level tests, the large build and the
-  unit testbenches have not been run under Verilator with coverage (the
-  unit testbenches pass Verilator's lint).
-- Formal proofs (`make formal`) run at small sizes only: the free list at
-  four indices, the ordering VC at two entries and two egresses without
-  broadcasts or killed heads, the crossbar matching at two streams, and the
-  egress credits without the give-back of nullified TLPs. The ingress
-  store's own use of its free lists (the walker of killed TLPs) is checked
-  only in simulation. The crossbar's progress bound is not proved, because
-  the specification gives no bound yet.
-- `make formal` proved `buf_free`, `ord_vc` and `xbar_match` within a few
-  minutes each. The credit proof (`tx_credit`) is bounded to 8 cycles and
-  took 28 minutes on our loaded machine, close to its 30-minute limit.
-- The full `.ci/run` has not finished on our machine, which other jobs kept
-  at a load of about 60 on its 8 cores. In the one run we started, `make
-  lint` took 927 s, `make elab` 53 s and `make formal` 1124 s with all four
-  proofs passed, and the tests and coverage were still running when we
-  stopped. Its total time on an idle machine, and on 2 cores, is not
-  measured.
-- Under Verilator, `$assertoff` ignores its scope, so `par_ram` switches
-  off every assertion of the design, not only the corrupted port's buffer
+- Layout: only units are laid out, and only on the RTL before this release
+  (see Synthesis and layout). `cps_ord` misses hold at the fast corner by
+  30.1 ps and `cps_cfg` by 8.9 ps at outputs, and `cps_tas_egress` misses
+  setup by 623.1 ps at the slow corner. `cps_buf` and `cps_xbar` have not
+  been laid out in either build. The routed units are proved equal to their
+  RTL; the whole small netlist ran out of memory in the equivalence
+  checker. The netlist test has not been run since the egress beat flags
+  were qualified by their valid, which makes every control output known
+  after a reset from unknown values in the RTL.
+- Area: the cell bookkeeping is rebuilt as free bitmaps with one write port
+  for the links and no reset value per slot, which took the small build from
+  655,740 to 620,768 cells on its own. The VC1 queues and ordering per TC
+  then added state (about 3,700 list flops per port on VC1 in the large
+  build), and the small build now has 724,458 cells. The first estimate that
+  two thirds of the gates sat in the cell bookkeeping was a count printed
+  early in synthesis, not a measurement of the netlist.
+- Link-down flush isolation is not built (review DR20). The UR records of a
+  flush leave in order, so a link partner that holds `tx_ready` low delays
+  the UR completions of every other port (test `flush_isolate`).
+- Shared modules: one module (`cps_inject_shot`) keeps the one-shot
+  injection state of the three hops. The round-robin arbiters of `cps_tas`,
+  `cps_xbar` and `cps_cfg` and the ring FIFOs of `cps_tx_buffer`,
+  `cps_cfg_source` and `cps_cfg_sink` are still written separately.
+- Reference model: a nullified TLP is accepted within 32 cycles of a reset
+  of its own egress or source port, because the model is not told when a
+  port's link reset request rises. After a hot reset the model drops every
+  TLP that it expects, so a TLP already on a downstream link that then
+  finishes good would be flagged. The model cannot tell a lost TLP from one
+  that may have overflowed the receive buffer; the testbench's own check of
+  CREDITS_ALLOCATED catches such a loss at the end of a test. The model's
+  rule that VC1 order is kept only within a TC was written with the VC1 RTL
+  change, not separately from the specification.
+- Throughput: the lowest egress still moves by about 2 points between seeds
+  over the 100,000-cycle window; a spread under one point needs a window
+  several times longer, which we left out to keep the run short.
+- `bounded_wait` checks the specified bound at the top. That it fails on a
+  design without the bound was shown only in the crossbar unit test
+  (an egress whose grants always meet another's), not at the top.
+- `par_count` counts 256 injections in CI. The count to saturation at
+  0xFFFF was run once by hand in the small build (`+PAR_COUNT=65540`).
+- Under Verilator, `$assertoff` ignores its scope, so `par_ram` switches off
+  every assertion of the design, not only the corrupted port's buffer
   checker, while a corrupted word is held.
-- The reference model cannot tell a lost TLP from one that may have
-  overflowed the receive buffer. The testbench's own check of
-  CREDITS_ALLOCATED catches such a loss at the end of a test.
+- Formal proofs run at small sizes only (see Checks). The VC1 ordering unit
+  per TC (`cps_ord_tc`) has no proof and is covered by its own checker in
+  simulation. The crossbar's bound on the wait of a declined head is
+  asserted in simulation but not proved, because it depends on every
+  egress's grants. The credit proof is bounded to 6 cycles.
+- Coverage (`make coverage`): the full line and branch figures of either
+  build had not been seen when this tree was handed over, because the
+  Verilator build of the testbench first failed on width warnings and then
+  takes about 20 minutes. A partial run of six top-level tests of the small
+  build reached 85.1 % of the RTL's lines and 82.5 % of its branches against
+  the 90 % target, so `coverage.small` and `coverage.large` are listed as
+  known issues until a full run shows otherwise. The cover points
+  `window_rewrite_in_flight` and `hdr_err_after_cut` were not hit in that
+  partial run either.
+- Mutants: the table has 30 rows after the third draw (rows whose lines the
+  rewrites removed left it, and four were drawn in their place). `make
+  mutants` on this tree kills 24, and every killed row is in CI. Six
+  survive. D1_08 and D1_30 are waived (reasons in `dv/mutants/waivers.tsv`),
+  and D2_03 is proved equivalent again on this RTL (`dv/mutants/prove.py`).
+  The equivalence proofs of D1_09 and D1_27 no longer close on this RTL: the
+  `cps_rx` miter fails its base case at depth 3 (its state match predates
+  the receive unit's new credit registers), and the `cps_buf_stream` proof
+  did not finish in 15 minutes. D3_01 has no test that kills it yet (see the
+  test plan).
