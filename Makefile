@@ -17,7 +17,7 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list)
 UNIT_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/unit_tests.list | cut -d' ' -f1)
 KNOWN_ISSUES := dv/tests/cases/known_issues.list
 
-.PHONY: all lint elab test vlt-build vlt-test model synth synth-check pnr pnr-units pnr-unit eqcheck eqcheck-units eqcheck-unit netlist-test mutants check-top clean \
+.PHONY: all lint elab test vlt-build vlt-test model synth synth-check pnr pnr-units pnr-unit equivalence equivalence-units equivalence-unit netlist-test mutants check-top clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -170,7 +170,7 @@ ASAP7_SLOW := $(addprefix $(ASAP7_LIB)/asap7sc7p5t_, \
 ASAP7_MACROS := $(wildcard $(ASAP7_LIB)/fakeram7_*.lib $(ASAP7_LIB)/fakeregfile_*.lib)
 ASAP7_DONT_USE := *x1p*_ASAP7* *xp*_ASAP7* SDF*
 
-# With UNIT set, synth, pnr and eqcheck take that unit module alone as the
+# With UNIT set, synth, pnr and equivalence take that unit module alone as the
 # top, in a folder of its own.
 UNIT ?=
 TOP := $(if $(UNIT),$(UNIT),cps_top)
@@ -204,7 +204,7 @@ pnr: $(if $(UNIT),pnr-unit,pnr-units)
 
 pnr-units:
 	@failed=""; for unit in $(UNITS); do \
-	  for step in synth pnr eqcheck; do \
+	  for step in synth pnr equivalence; do \
 	    $(MAKE) --no-print-directory $$step BUILD=$(BUILD) UNIT=$$unit || failed="$$failed $$unit:$$step"; \
 	  done; \
 	done; \
@@ -225,16 +225,16 @@ pnr-unit:
 EQ_NETLIST ?= $(PNR_NETLIST)
 EQ_NAME ?= $(if $(filter $(PNR_NETLIST),$(EQ_NETLIST)),routed,$(basename $(notdir $(EQ_NETLIST))))
 
-eqcheck: $(if $(UNIT)$(filter command line,$(origin EQ_NETLIST)),eqcheck-unit,eqcheck-units)
+equivalence: $(if $(UNIT)$(filter command line,$(origin EQ_NETLIST)),equivalence-unit,equivalence-units)
 
-eqcheck-units:
+equivalence-units:
 	@failed=""; for unit in $(UNITS); do \
-	  $(MAKE) --no-print-directory eqcheck BUILD=$(BUILD) UNIT=$$unit || failed="$$failed $$unit"; \
+	  $(MAKE) --no-print-directory equivalence BUILD=$(BUILD) UNIT=$$unit || failed="$$failed $$unit"; \
 	done; \
 	if [ -n "$$failed" ]; then echo "not proved:$$failed"; exit 1; fi
 
-eqcheck-unit:
-	@$(call eq_run,$(FLOW_OUT),$(TOP),synth/reference.v,$(patsubst $(FLOW_OUT)/%,%,$(EQ_NETLIST)),synth/stages,$(ASAP7_SLOW) $(ASAP7_MACROS),clk,eqcheck/$(EQ_NAME).log)
+equivalence-unit:
+	@$(call eq_run,$(FLOW_OUT),$(TOP),synth/reference.v,$(patsubst $(FLOW_OUT)/%,%,$(EQ_NETLIST)),synth/stages,$(ASAP7_SLOW) $(ASAP7_MACROS),clk,equivalence/$(EQ_NAME).log)
 
 # NETLIST SIMULATION, outside CI
 # The synthesized netlist with the platform's cell models and our own macro

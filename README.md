@@ -76,7 +76,7 @@ contracts, the design review, the ordering model notes and the test plan.
 | `make synth BUILD=small` | synthesis at the slow ASAP7 corner with the SRAM and register-file macros (outside CI) |
 | `make synth-check BUILD=small` | port delays and an independent timing of the netlist with OpenSTA (outside CI) |
 | `make pnr BUILD=small` | every unit through synthesis, the stock OpenROAD flow and the equivalence check; `UNIT=name` takes one unit (outside CI) |
-| `make eqcheck BUILD=small UNIT=name` | the routed netlist of a unit proved equal to its RTL (outside CI) |
+| `make equivalence BUILD=small UNIT=name` | the routed netlist of a unit proved equal to its RTL (outside CI) |
 | `make netlist-test BUILD=small` | the synthesized netlist runs `smoke`, and leaves reset with every control output known (outside CI) |
 | `make model` | Murphi models of the ordering protocol (outside CI, needs rumur) |
 
@@ -185,7 +185,7 @@ corner, with a margin of 20 ps (`HOLD_SLACK_MARGIN`).
 Both builds are far past the 40,000 cells up to which a block is laid out
 whole, and the whole small build did not get through global placement in
 13 minutes here, so `make pnr` takes every unit in turn through
-`make synth`, `make pnr` and `make eqcheck` with `UNIT` set, from the same
+`make synth`, `make pnr` and `make equivalence` with `UNIT` set, from the same
 file list, `syn/config.mk` and SDC, in `build/<build>/units/<unit>`. A
 unit's ports take the budgets of the top's ports, and a per-port unit is
 built for port 0. `syn/pnr_check.py` reads the flow's reports and exits with
