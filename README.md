@@ -105,7 +105,7 @@ assertion in its unit's bound checker.
 
 ## Measured results
 
-The figures below come from the tree of this release. The large ones are from
+The figures below come from this tree. The large ones are from
 `make test BUILD=large SEED=11`, the small ones from `make test BUILD=small`
 (seed 1), unless a row names other seeds.
 
@@ -138,7 +138,7 @@ register-file macros, and misses the clock. The synthesis report times the
 netlist with ideal clocks and wires taken from fan-out, and its layout
 estimate adds wires, a clock tree and port buffers (see `tools/`). OpenSTA
 times the same netlist with ideal clocks. The small figures are from the RTL
-of this release. The large build has not been synthesized on it. The large
+of this tree. The large build has not been synthesized on it. The large
 figures are from the RTL after the cell bookkeeping change alone, before the
 scheduler, crossbar and VC1 changes were merged.
 
@@ -193,9 +193,9 @@ built for port 0. `syn/pnr_check.py` reads the flow's reports and exits with
 on negative setup or hold slack at either corner, a router DRC violation or
 an unrouted net.
 
-The unit layouts below are of the RTL before this release's scheduler,
+The unit layouts below are of the RTL before the scheduler,
 crossbar, cell bookkeeping and VC1 changes. They have not been run on the
-RTL of this release.
+RTL of this tree.
 
 | build | unit | layout check | WC setup / hold WNS (ps) | BC setup / hold WNS (ps) | DRC | unrouted | cells (layout) | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -227,7 +227,7 @@ fail `make test`. The list below also holds what is not built or not run.
 
 - Timing: the small build misses 533 MHz at the slow corner by 1021 ps in
   the synthesis report, 651 ps in its layout estimate and 487 ps in OpenSTA
-  (figures and paths above), after two attempts in this release and two
+  (figures and paths above), after two attempts in this change and two
   before it. The worst path is new: the ingress store's entry status into
   the registered offer of the VC1 ordering unit. The grant loop of the
   scheduler, the crossbar stream's queue count into the ingress fetch and
@@ -235,7 +235,7 @@ fail `make test`. The list below also holds what is not built or not run.
   before, are registered or cut. The crossbar stream's wait age still
   reaches the ingress fetch in one cycle (-964 ps), and cutting it needs a
   third queue slot in the stream, the buffer and the scheduler's copy of the
-  queue. The large build has not been synthesized on this release's RTL.
+  queue. The large build has not been synthesized on this tree's RTL.
 - Clock gates: the enable of each receive clock gate misses its setup check
   by 534 ps in synthesis of the small build. `rx_clock_en` follows `rx_wake`
   in the same cycle, and `rx_wake` takes the unregistered credit return of
@@ -243,7 +243,7 @@ fail `make test`. The list below also holds what is not built or not run.
   the receive units (`cps_rx`) are behind clock gates. The buffer,
   ordering, crossbar and egress registers load only with valid data but stay
   on the free clock.
-- Layout: only units are laid out, and only on the RTL before this release
+- Layout: only units are laid out, and only on the RTL before the changes of this tree
   (see Synthesis and layout). `cps_ord` misses hold at the fast corner by
   30.1 ps and `cps_cfg` by 8.9 ps at outputs, and `cps_tas_egress` misses
   setup by 623.1 ps at the slow corner. `cps_buf` and `cps_xbar` have not
