@@ -110,13 +110,17 @@ $(VLT_RESULTS)/vlt.%.result: $(VLT_BIN)
 	@$(VLT_BIN) +TEST=$* +SEED=$(SEED) $(call VLT_RUN,$*) > $(VLT_RESULTS)/$*.log 2>&1; \
 	  dv/result.sh $$? $@ $(VLT_RESULTS)/$*.log; grep -h '^RESULT' $(VLT_RESULTS)/$*.log || true
 
-# Unit testbenches, one job each, since several build at once
-$(VLT_DIR)/unit.%/tb: $(VLT_INPUTS) $(wildcard dv/unit/*/*)
+# Unit testbenches, one job each, since several build at once. The rules are
+# static so that make never takes the top testbench's pattern rule for them.
+VLT_UNIT_BINS := $(addprefix $(VLT_DIR)/unit.,$(addsuffix /tb,$(UNIT_TESTS)))
+VLT_UNIT_RESULTS := $(addprefix $(VLT_RESULTS)/vlt.unit.,$(addsuffix .result,$(UNIT_TESTS)))
+
+$(VLT_UNIT_BINS): $(VLT_DIR)/unit.%/tb: $(VLT_INPUTS) $(wildcard dv/unit/*/*)
 	@mkdir -p $(VLT_DIR)/unit.$*
 	@verilator $(VLT_COMMON) --binary --timescale 1ns/1ps $(BUILD_DEFINE) --top-module $(call unit_top,$*) -Mdir $(VLT_DIR)/unit.$* -o tb \
 	  -f $(call unit_list,$*) > $(VLT_DIR)/unit.$*.log 2>&1 || { tail -n 40 $(VLT_DIR)/unit.$*.log; exit 1; }
 
-$(VLT_RESULTS)/vlt.unit.%.result: $(VLT_DIR)/unit.%/tb
+$(VLT_UNIT_RESULTS): $(VLT_RESULTS)/vlt.unit.%.result: $(VLT_DIR)/unit.%/tb
 	@mkdir -p $(VLT_RESULTS)
 	@rm -f $(VLT_RESULTS)/unit.$*.dat
 	@$(VLT_DIR)/unit.$*/tb +seed=$(SEED) $(call VLT_RUN,unit.$*) > $(VLT_RESULTS)/unit.$*.log 2>&1; \

@@ -1,5 +1,5 @@
 `verilator_config
-// Signals that the power and RAM corruption tests reach by name through VPI
+// Signals that the power, RAM corruption and bounded wait tests reach by name through VPI
 public_flat_rw -module "fakeram7_*" -var "words"
 public_flat_rw -module "fakeregfile_*" -var "words"
 public_flat_rw -module "cps_ram_1r1w" -var "words"
@@ -8,3 +8,8 @@ public_flat_rd -module "cps_top" -var "rx_clock_en"
 public_flat_rd -module "cps_ingress_if" -var "wr_valid"
 public_flat_rd -module "cps_egress_if" -var "valid"
 public_flat_rd -module "cps_stream_if" -var "valid"
+public_flat_rd -module "cps_stream_if" -var "ready"
+public_flat_rd -module "cps_grant_if" -var "gnt_valid"
+public_flat_rd -module "cps_grant_if" -var "gnt_src"
+public_flat_rd -module "cps_grant_if" -var "gnt_vc"
+public_flat_rd -module "cps_grant_if" -var "gnt_acc"

@@ -41,6 +41,7 @@ module wrr_harness
       .crd      (crd),
       .route    (route),
       .gnt      (gnt),
+      .gnt_start(),
       .cand_open('1),
       .weight   (WEIGHTS)
   );

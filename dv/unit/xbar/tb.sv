@@ -275,7 +275,8 @@ module tb;
         .cand (cand),
         .crd  (credit[egress]),
         .route(route),
-        .gnt  (tas_gnt[egress])
+        .gnt  (tas_gnt[egress]),
+        .gnt_start()
     );
   end
 
