@@ -1007,15 +1007,19 @@ the table. The third draw (``D3_01`` to ``D3_04``, two in control logic)
 brought it back to 30 rows. ``make mutants`` on the tree of this release
 kills 24 rows (D3_02 by ``flush_stall`` and D3_04 by ``sched_tc_guard``,
 which the unit tests drawn for them do not catch), and every killed row is in
-CI. Six survive. Three of them are proved equivalent, two are waived, and
-D3_01 has no test yet:
+CI. Six survive. Two are waived, D2_03 is proved equivalent again on this
+RTL, the proofs of D1_09 and D1_27 (which closed on the RTL before this
+change) no longer close, and D3_01 has no test yet:
 
 ====== ================== ====================================================
 row    outcome            reason
 ====== ================== ====================================================
-D1_09  proved equivalent  miter of ``cps_rx`` and its copy, small build
-D1_27  proved equivalent  miter of ``cps_buf_stream`` and its copy, small
-                          build
+D1_09  proof open         miter of ``cps_rx`` and its copy, small build;
+                          on this RTL the base case fails at depth 3, not
+                          yet diagnosed
+D1_27  proof open         miter of ``cps_buf_stream`` and its copy, small
+                          build; on this RTL the proof did not finish in
+                          15 minutes
 D2_03  proved equivalent  eqy on every single-port RAM of each build, as the
                           line serves only RAMs deeper than one macro row,
                           which neither build has

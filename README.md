@@ -291,22 +291,25 @@ fail `make test`. The list below also holds what is not built or not run.
   simulation. The crossbar's bound on the wait of a declined head is
   asserted in simulation but not proved, because it depends on every
   egress's grants. The credit proof is bounded to 6 cycles.
-- Coverage (`make coverage`): the full line and branch figures of either
-  build had not been seen when this tree was handed over, because the
-  Verilator build of the testbench first failed on width warnings and then
-  takes about 20 minutes. A partial run of six top-level tests of the small
-  build reached 85.1 % of the RTL's lines and 82.5 % of its branches against
-  the 90 % target, so `coverage.small` and `coverage.large` are listed as
-  known issues until a full run shows otherwise. The cover points
-  `window_rewrite_in_flight` and `hdr_err_after_cut` were not hit in that
-  partial run either.
+- Coverage (`make coverage`): the top-level tests of the small build under
+  Verilator reach 90.2 % of the RTL's lines and 90.6 % of its branches
+  (coverage data of all 68 tests; the unit tests add to it). 66 of the 68
+  run clean there. `flush_isolate` fails as in the simulator, and
+  `bounded_wait` failed because the grants it watches were not public to
+  VPI in that build (now marked, not run again). Of the unit tests under
+  Verilator, `ord` fails at its eighth cycle on the VC1 TC checker (a
+  dequeue of an entry that does not head a TC queue) from Verilator's
+  random initial values, and passes in the simulator; this is not
+  diagnosed. The cover point `egress_full` was not hit. The large build
+  under Verilator had not been run to the end when this tree was handed
+  over, so `coverage.large` is listed as a known issue.
 - Mutants: the table has 30 rows after the third draw (rows whose lines the
   rewrites removed left it, and four were drawn in their place). `make
   mutants` on this tree kills 24, and every killed row is in CI. Six
   survive. D1_08 and D1_30 are waived (reasons in `dv/mutants/waivers.tsv`),
   and D2_03 is proved equivalent again on this RTL (`dv/mutants/prove.py`).
   The equivalence proofs of D1_09 and D1_27 no longer close on this RTL: the
-  `cps_rx` miter fails its base case at depth 3 (its state match predates
-  the receive unit's new credit registers), and the `cps_buf_stream` proof
-  did not finish in 15 minutes. D3_01 has no test that kills it yet (see the
+  `cps_rx` miter fails its base case at depth 3 (not diagnosed: the
+  mutant may now be observable, or the miter's state match out of date),
+  and the `cps_buf_stream` proof did not finish in 15 minutes. D3_01 has no test that kills it yet (see the
   test plan).
