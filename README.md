@@ -137,19 +137,19 @@ Synthesis runs at the slow ASAP7 corner (1875 ps) with the SRAM and
 register-file macros, and misses the clock. The synthesis report times the
 netlist with ideal clocks and wires taken from fan-out, and its layout
 estimate adds wires, a clock tree and port buffers (see `tools/`). OpenSTA
-times the same netlist with ideal clocks. The small figures are from the RTL
-of this tree. The large build has not been synthesized on it. The large
-figures are from the RTL after the cell bookkeeping change alone, before the
-scheduler, crossbar and VC1 changes were merged.
+times the same netlist with ideal clocks. Both builds' figures are from the
+RTL of this tree. The large run was ended by the out-of-memory killer while
+it wrote its later reports, so its figures come from the results report it
+had written before, and OpenSTA was not run on it.
 
 | figure | make target | large | small |
 | --- | --- | --- | --- |
-| worst setup slack, synthesis report | `make synth` | -2235 ps | -1021 ps |
-| worst setup slack, synthesis layout estimate | `make synth` | not recorded | -651 ps |
+| worst setup slack, synthesis report | `make synth` | -2536 ps | -1021 ps |
+| worst setup slack, synthesis layout estimate | `make synth` | -1889 ps | -651 ps |
 | worst setup slack, OpenSTA on the same netlist | `make synth-check` | not run | -487 ps |
-| cells | `make synth` | 1,364,812 | 724,458 |
-| registers | `make synth` | 265,613 | 139,934 |
-| area | `make synth` | 291,289 um² | 127,887 um² |
+| cells | `make synth` | 1,691,968 | 724,458 |
+| registers | `make synth` | 288,402 | 139,934 |
+| area | `make synth` | 331,397 um² | 127,887 um² |
 | macros | `make synth` | 16 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 80 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
 
 The worst paths of the small build now run from the ingress store's entry
@@ -235,7 +235,9 @@ fail `make test`. The list below also holds what is not built or not run.
   before, are registered or cut. The crossbar stream's wait age still
   reaches the ingress fetch in one cycle (-964 ps), and cutting it needs a
   third queue slot in the stream, the buffer and the scheduler's copy of the
-  queue. The large build has not been synthesized on this tree's RTL.
+  queue. The large build misses by 2536 ps in the synthesis report and
+  1889 ps in its layout estimate, with its latest path also from the
+  ingress store into the VC1 ordering unit's offer.
 - Clock gates: the enable of each receive clock gate misses its setup check
   by 534 ps in synthesis of the small build. `rx_clock_en` follows `rx_wake`
   in the same cycle, and `rx_wake` takes the unregistered credit return of
