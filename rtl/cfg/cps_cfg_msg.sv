@@ -35,7 +35,7 @@ module cps_cfg_msg
   localparam int ACK_REQ = ERR_REQS + NUM_INTX;
   localparam int REQS = ACK_REQ + 1;
   localparam int ACK_CNT_W = $clog2(NUM_PORTS);  // one owed answer for each downstream port
-  localparam int TURN_OFF_LAG = 5;  // receive pipeline, enqueue and cue register
+  localparam int TURN_OFF_LAG = RX_WRITE_LAG + 2;  // receive pipeline, enqueue and cue register
 
   logic [REQS-1:0] req;
   logic [REQS-1:0] pick;

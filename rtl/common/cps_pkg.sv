@@ -27,6 +27,7 @@ package cps_pkg;
   localparam int PORT_W = $clog2(NUM_EGRESS);
   localparam int NUM_TC = 8;
   localparam int TC_W = $clog2(NUM_TC);
+  localparam int RX_WRITE_LAG = 3;  // a first beat at the receive pins reaches the write stage
 
   // TLP SIZES
   localparam int MAX_PAYLOAD_DW = 128;

@@ -171,7 +171,7 @@ module cps_top
   end
 
   // CONTAINMENT, INJECTION AND PARITY ERROR COUNTS
-  localparam int RX_CONTAIN_LAG = 3;  // pins to the receive path's write stage
+  localparam int RX_CONTAIN_LAG = RX_WRITE_LAG;
   // A contained port's receive path discards what it receives, and its TLPs already in an
   // egress buffer are dropped there, or nullified once started, as those of a port whose link
   // went down. The local sink reads the crossbar's output register, whose check has already
