@@ -49,9 +49,12 @@ gate_tied_lint = dir=$(dir $(5))gate_tied; mkdir -p $$dir; \
   fi
 
 # SYNTHESIS
+# Threads of one run, two by default because the machine is shared
+SYNTH_THREADS ?= 2
+
 # $(call synth_run,TOP,FILELIST,DEFINES,SDC,LIBERTY FILES,DONT USE,OUT,UNIT INSTANCES)
 synth_run = SYNTH_TOP='$(1)' SYNTH_FILES='$(2)' SYNTH_DEFINES='$(3)' SYNTH_SDC='$(4)' \
-  SYNTH_LIBS='$(5)' SYNTH_DONT_USE='$(6)' SYNTH_OUT='$(7)' SYNTH_UNITS='$(8)' SYNTH_THREADS=3 \
+  SYNTH_LIBS='$(5)' SYNTH_DONT_USE='$(6)' SYNTH_OUT='$(7)' SYNTH_UNITS='$(8)' SYNTH_THREADS=$(SYNTH_THREADS) \
   gatesyn --run-record $(7)/run.json tools/synth.tcl > $(7)/log 2>&1 \
   || { echo "gatesyn failed, see $(7)/log"; exit 1; }; \
   tools/synth_summary.py $(7) $(1) $(8) > $(7)/summary.txt; status=$$?; cat $(7)/summary.txt; exit $$status
