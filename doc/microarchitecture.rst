@@ -89,9 +89,13 @@ stored, the descriptor with the sop beat, and an end event with its status.
 - ``cps_rx`` owns the CREDITS_ALLOCATED counters. They start at the
   advertised values of ``cps_pkg`` when the slice leaves reset and advance by
   the returns of ``cps_ingress_if.ret_*`` and of its own discards. The
-  buffer's returns end a path from the crossbar, so they are registered at
-  the unit's boundary as they arrive, with the discards in a register beside
-  them, and both reach the counters in the next cycle.
+  buffer's returns end a path from the crossbar, so ``cps_top`` registers
+  them on the free clock between the buffer's interface and the slice's
+  (``store_ingress[p]`` and ``ingress[p]``). The slice adds them to the
+  counters as they arrive, and its own discards take a register of their
+  own, so both reach the counters a cycle after the event. The register
+  ahead of the slice also keeps the path from the crossbar off the enable of
+  the slice's clock gate (see Receive clock gates).
 - Error events with the header go to ``cps_cfg`` on ``cps_event_if``.
 - Containment. ``contained`` comes from CONTAIN in ``cps_cfg_vendor``
   through three registers in ``cps_top`` and is sampled at the sop in route
@@ -957,10 +961,11 @@ Power
 per port. ``cps_pm_activity`` in ``cps_top`` gathers each port's traffic
 from signals that already exist between the units. It gives ``cps_pm`` two
 bits a port: ``rx_wake`` for an RX beat or a credit return, and ``busy`` for
-an RX beat or any traffic held in the switch.
+an RX beat or any traffic held in the switch. The credit returns it sees are
+those of the slice's side, a cycle after the buffer frees the TLP.
 
 - On the ingress side, ``rx_valid``, the ingress write (``wr_valid``,
-  ``end_valid``), credit returns (``ret_hdr``, ``ret_data``), any VOQ or
+  ``end_valid``), registered credit returns (``ret_hdr``, ``ret_data``), any VOQ or
   broadcast head of the port's buffer and the valid of its two read streams.
 - On the egress side, any VOQ head for the port in any ingress buffer, a broadcast
   copy still pending for it, an eligible local-source candidate for it, its
@@ -982,8 +987,8 @@ event                      cycles  covers
 ========================== ======= ==================================================
 RX beat                    6       four cycles to the buffer write, or six to a
                                    discard at the ``rx_fc_*`` counters
-lone credit return         2       the give and allocated registers of
-                                   ``cps_rx_credit`` before the counters change
+lone credit return         1       the allocated registers of ``cps_rx_credit``
+                                   before the counters change
 slice in reset             8       the receive pipeline settling after the reset
 ========================== ======= ==================================================
 
@@ -1044,12 +1049,20 @@ Receive clock gates
 Each port's ``cps_rx`` runs on its own gated clock from a ``cps_clock_gate``
 wrapper (a latch open while the clock is low, then an AND). Its enable
 ``rx_clock_en[p]`` is high in the cycle of every wake event and the eight
-cycles after it. A wake event is an RX beat, a credit return from the buffer
-or a cycle with the slice in reset. The enable takes ``rx_valid`` in the same
-cycle, because the slice takes a beat in every cycle and has no time to
-wake. Eight cycles cover the receive pipeline, in which a beat reaches the
-buffer write four cycles after the pins and a discard settles the credit
-counters two cycles later.
+cycles after it. A wake event is an RX beat, a credit return from the
+register ahead of the slice, or a cycle with the slice in reset. The enable
+takes ``rx_valid`` in the same cycle, because the slice takes a beat in every
+cycle and has no time to wake. Eight cycles cover the receive pipeline, in
+which a beat reaches the buffer write four cycles after the pins and a
+discard settles the credit counters two cycles later.
+
+The enable must meet the setup check of the gate's latch. The buffer's own
+return ends a path from the crossbar's egress head, which missed that check
+by 534 ps in the small build, so the gate takes the registered return
+instead. The enable thus comes from ``rx_valid``, the slice reset, the return
+register and the wake counter, each a few gates from a register or a pin.
+The return register costs the counters no cycle, because the slice adds the
+returns to its counters as they arrive.
 
 Every register of ``cps_rx`` is behind the gate, its beat registers and its
 credit counters included, so an idle receive slice clocks nothing. The

@@ -12,7 +12,7 @@ module cps_pm
     input logic [NUM_PORTS-1:0][1:0] link_state,
     input logic [NUM_PORTS-1:0]      d3hot,
     input logic [NUM_PORTS-1:0]      busy,        // traffic other than a lone credit return
-    input logic [NUM_PORTS-1:0]      rx_wake,     // a beat arrives or credits come back
+    input logic [NUM_PORTS-1:0]      rx_wake,     // a beat arrives or registered credits come back
 
     // SCHEDULE
     input logic                    [63:0] ptp_time_ns,
@@ -63,9 +63,10 @@ module cps_pm
   );
 
   // TRAFFIC
-  // The counters at the pins change two cycles after a credit return, and a
-  // beat takes six cycles to reach the buffer write or to settle a discard.
-  // A port counts as busy until then.
+  // A credit return reaches us through the register ahead of the slice, a
+  // cycle after the buffer frees the TLP, and the counters at the pins change
+  // in the cycle after that. A beat takes six cycles to reach the buffer
+  // write or to settle a discard. A port counts as busy until then.
   logic [NUM_PORTS-1:0]               traffic;
   logic [NUM_PORTS-1:0][SETTLE_W-1:0] settle_count_q;
   logic [NUM_PORTS-1:0]               busy_q;
@@ -178,7 +179,8 @@ module cps_pm
   end
 
   // The enable follows rx_valid in the same cycle, because the slice takes
-  // a beat in every cycle and has no time to wake.
+  // a beat in every cycle and has no time to wake. Credit returns come from
+  // a register, so that no path from the fabric reaches the clock gates.
   always_comb begin
     for (int port = 0; port < NUM_PORTS; port++) begin
       rx_clock_en[port] = rx_wake[port] || !port_up[port] || wake_count_q[port] != '0;

@@ -43,6 +43,7 @@ module cps_pm_activity
       end
     end
 
+    // Returns as the slice takes them, from the register ahead of it
     assign credit_return[port] = (|ing[port].ret_hdr) || (|ing[port].ret_data);
     assign ingress_held[port] = ing[port].wr_valid || ing[port].end_valid || (|stream_valid[port]) || (|queued_to[port]);
   end

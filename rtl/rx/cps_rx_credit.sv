@@ -22,7 +22,7 @@ module cps_rx_credit
     input cls_e              discard_cls,
     input logic [NEED_W-1:0] discard_need,
 
-    // BUFFER RETURNS
+    // BUFFER RETURNS, registered on the free clock ahead of the slice
     input logic [NUM_VC-1:0][NUM_CLS-1:0][     1:0] ret_hdr,
     input logic [NUM_VC-1:0][NUM_CLS-1:0][DCRD_W:0] ret_data,
 
@@ -68,8 +68,6 @@ module cps_rx_credit
   logic [NUM_VC-1:0][NUM_CLS-1:0][  FC_DATA_W-1:0] alloc_data;
   logic [NUM_VC-1:0][NUM_CLS-1:0][   FC_HDR_W-1:0] free_hdr;  // allocated less received
   logic [NUM_VC-1:0][NUM_CLS-1:0][  FC_DATA_W-1:0] free_data;
-  logic [NUM_VC-1:0][NUM_CLS-1:0][           1:0] give_hdr;  // buffer returns of the previous cycle
-  logic [NUM_VC-1:0][NUM_CLS-1:0][      DCRD_W:0] give_data;
   logic [NUM_VC-1:0][NUM_CLS-1:0]                 drop_hdr;  // own discard of the previous cycle
   logic [NUM_VC-1:0][NUM_CLS-1:0][   NEED_W-1:0]  drop_data;
 
@@ -132,8 +130,6 @@ module cps_rx_credit
           alloc_data[vc][cls] <= advertised_data(vc[0], cls_e'(cls));
           free_hdr[vc][cls]   <= advertised_hdr(vc[0], cls_e'(cls));
           free_data[vc][cls]  <= advertised_data(vc[0], cls_e'(cls));
-          give_hdr[vc][cls]   <= '0;
-          give_data[vc][cls]  <= '0;
           drop_hdr[vc][cls]   <= 1'b0;
           drop_data[vc][cls]  <= '0;
         end
@@ -148,19 +144,16 @@ module cps_rx_credit
           restore_here = restore && held_vc == vc[0] && held_cls == cls_e'(cls);
           discard_here = discard_valid && discard_vc == vc[0] && discard_cls == cls_e'(cls);
 
-          alloc_hdr[vc][cls] <= alloc_hdr[vc][cls] + FC_HDR_W'(give_hdr[vc][cls]) + FC_HDR_W'(drop_hdr[vc][cls]);
-          alloc_data[vc][cls] <= alloc_data[vc][cls] + FC_DATA_W'(give_data[vc][cls])
+          alloc_hdr[vc][cls] <= alloc_hdr[vc][cls] + FC_HDR_W'(ret_hdr[vc][cls]) + FC_HDR_W'(drop_hdr[vc][cls]);
+          alloc_data[vc][cls] <= alloc_data[vc][cls] + FC_DATA_W'(ret_data[vc][cls])
               + FC_DATA_W'(drop_data[vc][cls]);
 
-          free_hdr[vc][cls] <= free_hdr[vc][cls] + FC_HDR_W'(give_hdr[vc][cls]) + FC_HDR_W'(drop_hdr[vc][cls])
+          free_hdr[vc][cls] <= free_hdr[vc][cls] + FC_HDR_W'(ret_hdr[vc][cls]) + FC_HDR_W'(drop_hdr[vc][cls])
               + FC_HDR_W'(restore_here) - FC_HDR_W'(take_here);
-          free_data[vc][cls] <= free_data[vc][cls] + FC_DATA_W'(give_data[vc][cls]) + FC_DATA_W'(drop_data[vc][cls])
+          free_data[vc][cls] <= free_data[vc][cls] + FC_DATA_W'(ret_data[vc][cls]) + FC_DATA_W'(drop_data[vc][cls])
               + (restore_here ? FC_DATA_W'(held_need) : '0) - (take_here ? FC_DATA_W'(tlp_need) : '0);
 
-          // The buffer's returns end a long path from the crossbar, so they are registered as
-          // they come, apart from the port's own discards
-          give_hdr[vc][cls] <= ret_hdr[vc][cls];
-          give_data[vc][cls] <= ret_data[vc][cls];
+          // Own discards reach the counters a cycle later, as the buffer's returns do
           drop_hdr[vc][cls] <= discard_here;
           drop_data[vc][cls] <= discard_here ? discard_need : '0;
         end

@@ -134,7 +134,8 @@ module cps_top
 
   // UNIT INTERFACES
   cps_route_if route ();
-  cps_ingress_if ingress[NUM_PORTS] ();
+  cps_ingress_if ingress[NUM_PORTS] ();  // slice side, returns registered
+  cps_ingress_if store_ingress[NUM_PORTS] ();  // buffer side
   cps_voq_if voq[NUM_PORTS] ();
   cps_event_if rx_event[NUM_PORTS] ();
   cps_event_if fabric_event ();
@@ -238,12 +239,40 @@ module cps_top
         .contained (contained_at_pins[port])
     );
 
+    // INGRESS BOUNDARY
+    // The buffer's credit returns end a long path from the crossbar. They are
+    // registered here on the free clock, so that the slice's clock gate opens
+    // on a registered return and its enable stays short.
+    logic [NUM_VC-1:0][NUM_CLS-1:0][     1:0] return_hdr_q;
+    logic [NUM_VC-1:0][NUM_CLS-1:0][DCRD_W:0] return_data_q;
+
+    always_ff @(posedge clk) begin
+      if (!slice_rst_n[port]) begin
+        return_hdr_q  <= '0;
+        return_data_q <= '0;
+      end else begin
+        return_hdr_q  <= store_ingress[port].ret_hdr;
+        return_data_q <= store_ingress[port].ret_data;
+      end
+    end
+
+    assign ingress[port].ret_hdr           = return_hdr_q;
+    assign ingress[port].ret_data          = return_data_q;
+    assign store_ingress[port].wr_valid    = ingress[port].wr_valid;
+    assign store_ingress[port].wr_beat     = ingress[port].wr_beat;
+    assign store_ingress[port].wr_vc       = ingress[port].wr_vc;
+    assign store_ingress[port].wr_desc     = ingress[port].wr_desc;
+    assign store_ingress[port].wr_desc_par = ingress[port].wr_desc_par;
+    assign store_ingress[port].end_valid   = ingress[port].end_valid;
+    assign store_ingress[port].end_vc      = ingress[port].end_vc;
+    assign store_ingress[port].end_status  = ingress[port].end_status;
+
     cps_buf #(
         .PORT(port)
     ) u_buf (
         .clk   (clk),
         .rst_n (slice_rst_n[port]),
-        .ing   (ingress[port]),
+        .ing   (store_ingress[port]),
         .voq   (voq[port]),
         .acc   (accept[port]),
         .strm  (stream[port*NUM_VC+:NUM_VC]),

@@ -10,7 +10,9 @@ module tb_pm;
   localparam int MARGIN_NS = 18;
   localparam int WAKE_HOLD = 8;
   localparam int BEAT_TAIL = 6;
-  localparam int CREDIT_TAIL = 2;
+  // The specification counts two cycles from the buffer's free to the
+  // counters. The return reaches this unit through a register, one cycle on.
+  localparam int CREDIT_TAIL = 1;
   localparam int RESET_TAIL = 8;
   localparam int LEAVE_NS = 22;
   localparam int LEAVE_CYCLES = 5;
