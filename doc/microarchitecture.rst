@@ -1048,13 +1048,16 @@ Receive clock gates
 
 Each port's ``cps_rx`` runs on its own gated clock from a ``cps_clock_gate``
 wrapper (a latch open while the clock is low, then an AND). Its enable
-``rx_clock_en[p]`` is high in the cycle of every wake event and the eight
-cycles after it. A wake event is an RX beat, a credit return from the
-register ahead of the slice, or a cycle with the slice in reset. The enable
-takes ``rx_valid`` in the same cycle, because the slice takes a beat in every
-cycle and has no time to wake. Eight cycles cover the receive pipeline, in
-which a beat reaches the buffer write four cycles after the pins and a
-discard settles the credit counters two cycles later.
+``rx_clock_en[p]`` is high in the cycle of every wake event, and in the eight
+cycles after an RX beat or a cycle with the slice in reset. A wake event is
+an RX beat, a credit return from the register ahead of the slice, or a cycle
+with the slice in reset. The enable takes ``rx_valid`` in the same cycle,
+because the slice takes a beat in every cycle and has no time to wake. Eight
+cycles cover the receive pipeline, in which a beat reaches the buffer write
+four cycles after the pins and a discard settles the credit counters two
+cycles later. A lone credit return needs the clock in its own cycle only,
+because the slice adds it to its counters at once, and the counters show it
+at the pins in the next cycle.
 
 The enable must meet the setup check of the gate's latch. The buffer's own
 return ends a path from the crossbar's egress head, which missed that check

@@ -162,6 +162,9 @@ module cps_pm
   assign l1_req = l1_req_q & port_up;
 
   // RECEIVE CLOCK ENABLES
+  // A lone credit return needs the slice's clock in its own cycle only,
+  // because the slice adds it to its counters at once. Only beats and slice
+  // resets load the wake counter.
   logic [NUM_PORTS-1:0][WAKE_W-1:0] wake_count_q;
 
   always_ff @(posedge clk) begin
@@ -169,7 +172,7 @@ module cps_pm
       wake_count_q <= '0;
     end else begin
       for (int port = 0; port < NUM_PORTS; port++) begin
-        if (rx_wake[port] || !port_up[port]) begin
+        if ((rx_wake[port] && busy[port]) || !port_up[port]) begin
           wake_count_q[port] <= WAKE_W'(WAKE_CYCLES);
         end else if (wake_count_q[port] != '0) begin
           wake_count_q[port] <= wake_count_q[port] - WAKE_W'(1);

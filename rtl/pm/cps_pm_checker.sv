@@ -67,7 +67,7 @@ module cps_pm_checker
         rx_wake[port] || !port_up[port] |-> rx_clock_en[port]);
 
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        rx_wake[port] |=> rx_clock_en[port] [* cps_pm_pkg::WAKE_CYCLES]);
+        rx_wake[port] && busy[port] |=> rx_clock_en[port] [* cps_pm_pkg::WAKE_CYCLES]);
 
     // SLOT LEAVE
     // The start comparison registered a cycle ahead equals the one it replaces

@@ -7,7 +7,7 @@ package cps_pm_pkg;
   localparam int WINDOW_W = 16;  // L1 entry plus exit time in ns
   localparam int WAKE_W = 4;
 
-  // Cycles after a wake event in which a receive slice keeps its clock: the
+  // Cycles after a beat in which a receive slice keeps its clock: the
   // pipeline needs six to write its last beat and settle its credit counters.
   localparam int WAKE_CYCLES = 8;
 

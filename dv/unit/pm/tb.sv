@@ -8,7 +8,7 @@ module tb_pm;
   // Figures of the specification, kept apart from the design's package
   localparam int HIST = 64;
   localparam int MARGIN_NS = 18;
-  localparam int WAKE_HOLD = 8;
+  localparam int WAKE_HOLD = 8;  // after a beat; a lone credit return has no tail
   localparam int BEAT_TAIL = 6;
   // The specification counts two cycles from the buffer's free to the
   // counters. The return reaches this unit through a register, one cycle on.
@@ -314,7 +314,7 @@ module tb_pm;
       if (!rst_n || entry.busy[port]) last_busy[port] = n;
       if (!rst_n || !port_up[port]) last_down[port] = n;
       if (!rst_n) last_wake[port] = -100;
-      else if (rx_wake[port] || !port_up[port]) last_wake[port] = n;
+      else if ((rx_wake[port] && busy[port]) || !port_up[port]) last_wake[port] = n;
       entry.slot_valid[port] = prot_slot[port].valid;
       entry.slot_start[port] = prot_slot[port].start_ns;
       entry.slot_end[port]   = prot_slot[port].end_ns;
