@@ -17,7 +17,7 @@ TOP_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/top_tests.list)
 UNIT_TESTS := $(shell sed -e 's/\#.*//' dv/tests/cases/unit_tests.list | cut -d' ' -f1)
 KNOWN_ISSUES := dv/tests/cases/known_issues.list
 
-.PHONY: all lint elab test vlt-build vlt-test model synth synth-check pnr pnr-units pnr-unit equivalence equivalence-units equivalence-unit netlist-test mutants check-top clean \
+.PHONY: all lint elab test vlt-build vlt-test model synth synth-check synth-units pnr pnr-units pnr-unit equivalence equivalence-units equivalence-unit netlist-test mutants check-top clean \
   $(addprefix lint-,$(BUILDS)) $(addprefix elab-,$(BUILDS))
 
 all: lint elab test
@@ -180,18 +180,27 @@ UNIT ?=
 TOP := $(if $(UNIT),$(UNIT),cps_top)
 FLOW_OUT := $(if $(UNIT),$(OUT)/units/$(UNIT),$(OUT))
 SYNTH_OUT := $(FLOW_OUT)/synth
-SYNTH_UNITS := $(if $(UNIT),,u_rx u_buf u_ord u_tx u_tas u_xbar u_cfg u_rst)
+SYNTH_UNITS := $(if $(UNIT),,u_rx u_buf u_ord u_tx u_tas u_xbar u_cfg u_rst u_pm)
 
 synth:
 	@mkdir -p $(SYNTH_OUT)
 	$(call synth_run,$(TOP),rtl/cps_files.f,CPS_ASAP7_CELLS $(if $(filter small,$(BUILD)),CPS_BUILD_SMALL),syn/cps_top.sdc,$(ASAP7_SLOW) $(ASAP7_MACROS),$(ASAP7_DONT_USE),$(SYNTH_OUT),$(SYNTH_UNITS))
 
-# Port delays and an independent timing of the netlist with OpenSTA
+# Port delays and an independent timing of the netlist with OpenSTA, of the
+# whole build or of UNIT
 synth-check:
-	@CHECK_LIBS='$(ASAP7_SLOW) $(ASAP7_MACROS)' CHECK_NETLIST=$(SYNTH_OUT)/cps_top.v CHECK_SDC=syn/cps_top.sdc \
+	@CHECK_LIBS='$(ASAP7_SLOW) $(ASAP7_MACROS)' CHECK_NETLIST=$(SYNTH_OUT)/$(TOP).v CHECK_TOP=$(TOP) CHECK_SDC=syn/cps_top.sdc \
 	  sta -no_init -exit syn/check_ports.tcl > $(SYNTH_OUT)/check_ports.log 2>&1 || exit 1; \
 	  grep -v '^Warning 1212' $(SYNTH_OUT)/check_ports.log | sed -n '/^\(Warning: There\|wns\)/,$$p' | head -40; \
 	  ! grep -q '^Warning: There' $(SYNTH_OUT)/check_ports.log && ! grep -q 'slack min INF' $(SYNTH_OUT)/check_ports.log
+
+# Cells and registers of each unit in the whole build's netlist. Gates are
+# flattened without names, so each counts with the unit of the nearest
+# register or macro that it feeds.
+synth-units:
+	@syn/unit_cells.py --netlist $(OUT)/synth/cps_top.v --liberty $(ASAP7_SLOW) $(ASAP7_MACROS) \
+	  --units u_rx u_buf u_ord u_tx u_tas u_xbar u_cfg u_rst u_pm u_sched_common u_local_tas \
+	  > $(OUT)/synth/units.txt || exit 1; cat $(OUT)/synth/units.txt
 
 # LAYOUT, outside CI
 # Both builds are too large for one layout, so make pnr takes each unit alone

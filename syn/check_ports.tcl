@@ -3,7 +3,7 @@ foreach liberty $env(CHECK_LIBS) {
   read_liberty $liberty
 }
 read_verilog $env(CHECK_NETLIST)
-link_design cps_top
+link_design $env(CHECK_TOP)
 read_sdc $env(CHECK_SDC)
 
 # PORTS WITHOUT DELAYS AND UNTIMED ENDPOINTS
