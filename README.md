@@ -74,7 +74,8 @@ contracts, the design review, the ordering model notes and the test plan.
 | `make vlt-test BUILD=small TESTS="smoke random"` | chosen top-level tests under Verilator from random register values |
 | `make mutants` | the mutant table `dv/mutants/mutants.tsv`, each row on its own copy of the tree |
 | `make synth BUILD=small` | synthesis at the slow ASAP7 corner with the SRAM and register-file macros (outside CI) |
-| `make synth-check BUILD=small` | port delays and an independent timing of the netlist with OpenSTA (outside CI) |
+| `make synth-check BUILD=small` | port delays and an independent timing of the netlist with OpenSTA; `UNIT=name` takes one unit's netlist (outside CI) |
+| `make synth-units BUILD=small` | cells, registers and macros of each unit in the whole build's netlist (outside CI) |
 | `make pnr BUILD=small` | every unit through synthesis, the stock OpenROAD flow and the equivalence check; `UNIT=name` takes one unit (outside CI) |
 | `make equivalence BUILD=small UNIT=name` | the routed netlist of a unit proved equal to its RTL (outside CI) |
 | `make netlist-test BUILD=small` | the synthesized netlist runs `smoke`, and leaves reset with every control output known (outside CI) |
@@ -137,33 +138,120 @@ Synthesis runs at the slow ASAP7 corner (1875 ps) with the SRAM and
 register-file macros, and misses the clock. The synthesis report times the
 netlist with ideal clocks and wires taken from fan-out, and its layout
 estimate adds wires, a clock tree and port buffers (see `tools/`). OpenSTA
-times the same netlist with ideal clocks. Both builds' figures are from the
-RTL of this tree. The large run was ended by the out-of-memory killer while
-it wrote its later reports, so its figures come from the results report it
-had written before, and OpenSTA was not run on it.
+times the same netlist with ideal clocks and no wires. The synthesis
+figures below are from the RTL of this tree, synthesized with two threads.
 
-| figure | make target | large | small |
-| --- | --- | --- | --- |
-| worst setup slack, synthesis report | `make synth` | -2536 ps | -1021 ps |
-| worst setup slack, synthesis layout estimate | `make synth` | -1889 ps | -651 ps |
-| worst setup slack, OpenSTA on the same netlist | `make synth-check` | not run | -487 ps |
-| cells | `make synth` | 1,691,968 | 724,458 |
-| registers | `make synth` | 288,402 | 139,934 |
-| area | `make synth` | 331,397 um² | 127,887 um² |
-| macros | `make synth` | 16 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28, 48 fakeregfile_32x46, 80 fakeregfile_64x64 | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
+The whole small build took 17 minutes and 4.3 GB. The whole large build
+held 7.2 GB after 18 minutes, still before mapping, and we ended it there
+to keep within the 8 GB that we allow a run on the shared machine. Its
+figures therefore come from its units, each synthesized alone as in the
+layout flow (see Layout) in at most 1.2 GB.
 
-The worst paths of the small build now run from the ingress store's entry
-status into the VC1 ordering unit's registered offer (`u_ord.u_vc1.desc_q`,
--1021 ps), from the crossbar stream's wait age into the ingress buffer's
-fetch (-964 ps), and inside the power unit's slot look-ahead (-886 ps). The
-scheduler's grant loop, which set the slack before, meets the clock in
-OpenSTA on the scheduler branch. The synthesis report gives registers per
-unit by name: the ingress buffers hold 69,540 of the small build's
-registers after the free bitmaps (about 78,000 before) and 153,634 of the
-large build's.
+| figure | make target | small |
+| --- | --- | --- |
+| worst setup slack, synthesis report | `make synth` | -1103 ps |
+| worst setup slack, synthesis layout estimate | `make synth` | -732 ps |
+| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -559 ps |
+| worst hold slack, OpenSTA on the same netlist | `make synth-check` | -126 ps (outputs, see Port constraints) |
+| cells | `make synth` | 724,314 |
+| registers | `make synth` | 139,949 |
+| area | `make synth` | 127,846 um² |
+| macros | `make synth` | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
+
+The hold figure is the 200 ps source latency of `port_clk` against ideal
+clocks at the outputs, which the flow's clock tree and hold repair take up.
+
+### Units of the small build
+
+The table splits the whole small netlist by unit. Registers and macros keep
+their instance names. The flattened gates have none, so each gate counts
+with the unit of the nearest register or macro that it feeds, and a gate
+that feeds only outputs counts with the top. The per-port units are summed
+over the four ports.
+
+| instance | cells | registers | macros | make target |
+| --- | --- | --- | --- | --- |
+| `u_rx` (4) | 24,289 | 5,739 | 0 | `make synth-units` |
+| `u_buf` (4) | 352,248 | 74,974 | 28 | `make synth-units` |
+| `u_ord` (4) | 101,933 | 9,741 | 0 | `make synth-units` |
+| `u_tx` (4) | 40,428 | 9,658 | 24 | `make synth-units` |
+| `u_tas` (4, `cps_tas_egress`) | 128,152 | 26,002 | 0 | `make synth-units` |
+| `u_xbar` | 38,194 | 6,206 | 0 | `make synth-units` |
+| `u_cfg` | 21,563 | 5,457 | 0 | `make synth-units` |
+| `u_rst` | 853 | 29 | 0 | `make synth-units` |
+| `u_pm` | 4,741 | 975 | 0 | `make synth-units` |
+| `u_sched_common` | 5,352 | 792 | 0 | `make synth-units` |
+| `u_local_tas` | 946 | 56 | 0 | `make synth-units` |
+| top (return registers, clock gates, glue) | 5,615 | 320 | 0 | `make synth-units` |
+| total | 724,314 | 139,949 | 52 | `make synth` |
+
+### Units of the large build
+
+Each unit below was synthesized alone with `make synth BUILD=large
+UNIT=<module>` and timed with `make synth-check BUILD=large UNIT=<module>`.
+A per-port unit is built for port 0, and its total is that figure times the
+eight ports. Port 0 is the upstream port, and the downstream ports were not
+built alone. A unit alone keeps logic that the top would remove across its
+ports, and its ports take the top's budgets of 750 ps, so the totals run
+above a whole build (the last whole large build had 1,691,968 cells and
+288,402 registers on older RTL) and the slacks of paths through the ports
+are pessimistic. The top's own logic (5,615 cells and 320 registers in the
+small build) is in no unit.
+
+| module (instance) | cells | registers | instances | total cells | total registers | WNS, synthesis report | WNS, OpenSTA |
+| --- | --- | --- | --- | --- | --- | --- | --- |
+| `cps_rx` (`u_rx`) | 12,121 | 2,007 | 8 | 96,968 | 16,056 | -29 ps | 89 ps |
+| `cps_buf` (`u_buf`) | 114,488 | 21,930 | 8 | 915,904 | 175,440 | -1023 ps | -751 ps |
+| `cps_ord` (`u_ord`) | 66,801 | 6,169 | 8 | 534,408 | 49,352 | -663 ps | -429 ps |
+| `cps_tx` (`u_tx`) | 13,384 | 3,078 | 8 | 107,072 | 24,624 | 22 ps | 113 ps |
+| `cps_tas_egress` (`u_tas`) | 27,339 | 2,758 | 8 | 218,712 | 22,064 | -512 ps | not finished |
+| `cps_xbar` (`u_xbar`) | 111,129 | 15,435 | 1 | 111,129 | 15,435 | -425 ps | not finished |
+| `cps_cfg` (`u_cfg`) | 39,921 | 8,465 | 1 | 39,921 | 8,465 | 4 ps | 118 ps |
+| `cps_rst` (`u_rst`) | 235 | 57 | 1 | 235 | 57 | 104 ps | 126 ps |
+| `cps_pm` (`u_pm`) | 9,081 | 1,854 | 1 | 9,081 | 1,854 | -34 ps | 118 ps |
+| `cps_tas_common` (`u_sched_common`) | 18,110 | 1,977 | 1 | 18,110 | 1,977 | -412 ps | -328 ps |
+| `cps_tas` (`u_local_tas`) | 3,542 | 92 | 1 | 3,542 | 92 | -33 ps | not finished |
+| sum of the units | | | | 2,055,082 | 315,416 | | |
+
+The macros of the units add up to those of a whole large build: 16
+fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28,
+48 fakeregfile_32x46 and 80 fakeregfile_64x64. OpenSTA did not finish its
+timing update of `cps_xbar` in 20 minutes, of `cps_tas_egress` in 14 or of
+`cps_tas` in 7, and we stopped it. This is not diagnosed. The same logic
+is timed in about five minutes within the whole small build. OpenSTA
+was not run on a whole large netlist, since none was made.
+
+### Worst paths of the small build
+
+The ten register groups below have the worst setup slack in OpenSTA
+(`make synth-check BUILD=small`, one path for each group). The synthesis
+report ranks the same groups first, with the ingress store's `entry_cut`
+into the VC1 ordering unit's `desc_q` at -1103 ps.
+
+| slack | from | to |
+| --- | --- | --- |
+| -559 ps | `g_port[0].u_buf.g_vc[1].u_vc.u_store.entry_status` | `g_port[0].u_ord.u_vc1.stored_q` |
+| -550 ps | `g_port[2].u_buf.g_vc[1].u_vc.u_store.entry_cut` | `g_port[2].u_ord.u_vc1.desc_q` |
+| -550 ps | `g_port[0].u_buf.g_vc[1].u_vc.u_store.entry_status` | `g_port[0].u_ord.u_vc1.desc_q` |
+| -538 ps | `g_port[2].u_buf.g_vc[1].u_vc.u_store.entry_cut` | `g_port[2].u_ord.u_vc1.stored_q` |
+| -481 ps | `g_sched[0].u_tas.u_tas.gnt.gnt_src` | `g_port[1].u_ord.u_vc1.stored_q` |
+| -469 ps | `g_sched[0].u_tas.u_tas.gnt.gnt_src` | `g_port[1].u_ord.u_vc1.desc_q` |
+| -444 ps | `u_xbar.g_stream[6].u_stream.track_age` | `g_port[3].u_buf.g_vc[0].u_vc.u_stream.slot_fetched` |
+| -437 ps | `g_sched[0].u_tas.u_tas.gnt.gnt_src` | `g_port[1].u_buf.g_vc[1].u_vc.u_stream.slot_fetched` |
+| -413 ps | `g_sched[0].u_tas.u_tas.gnt.gnt_src` | `g_port[1].u_buf.g_vc[1].u_vc.u_stream.fetch_beat` |
+| -411 ps | `u_xbar.g_stream[6].u_stream.track_age` | `g_port[3].u_buf.g_vc[0].u_vc.u_stream.last_free` |
+
+### Clock gates
 
 The clock gate wrapper `cps_clock_gate` is the platform's integrated clock
-gate in synthesis and a latch with an AND gate in simulation and lint.
+gate in synthesis and a latch with an AND gate in simulation and lint. The
+small netlist holds one such cell for each of the four receive slices, and
+both timers check its enable against the rising clock. The enable meets
+that check with 431 ps to spare in the synthesis report and 553 ps in
+OpenSTA, and its latest input is `rx_valid` at the pins. The buffer's credit
+returns reach the gate through a register on the free clock
+(`g_port[p].return_hdr_q` and `return_data_q` in `cps_top`), so no path from
+the crossbar ends at the gate.
 
 ### Port constraints
 
@@ -225,26 +313,22 @@ equivalence checker after 40 minutes.
 Failing tests are listed in `dv/tests/cases/known_issues.list` and do not
 fail `make test`. The list below also holds what is not built or not run.
 
-- Timing: the small build misses 533 MHz at the slow corner by 1021 ps in
-  the synthesis report, 651 ps in its layout estimate and 487 ps in OpenSTA
-  (figures and paths above), after two attempts in this change and two
-  before it. The worst path is new: the ingress store's entry status into
-  the registered offer of the VC1 ordering unit. The grant loop of the
-  scheduler, the crossbar stream's queue count into the ingress fetch and
-  the crossbar egress head into the receive credits, which set the slack
-  before, are registered or cut. The crossbar stream's wait age still
-  reaches the ingress fetch in one cycle (-964 ps), and cutting it needs a
-  third queue slot in the stream, the buffer and the scheduler's copy of the
-  queue. The large build misses by 2536 ps in the synthesis report and
-  1889 ps in its layout estimate, with its latest path also from the
-  ingress store into the VC1 ordering unit's offer.
-- Clock gates: the enable of each receive clock gate misses its setup check
-  by 534 ps in synthesis of the small build. `rx_clock_en` follows `rx_wake`
-  in the same cycle, and `rx_wake` takes the unregistered credit return of
-  the ingress buffer, whose path starts at the crossbar's egress head. Only
-  the receive units (`cps_rx`) are behind clock gates. The buffer,
-  ordering, crossbar and egress registers load only with valid data but stay
-  on the free clock.
+- Timing: the small build misses 533 MHz at the slow corner by 1103 ps in
+  the synthesis report, 732 ps in its layout estimate and 559 ps in OpenSTA
+  (figures and paths in Synthesis and layout). The worst paths run from the
+  ingress store's entry status into the registered offer of the VC1
+  ordering unit, from the scheduler's grant into the same offer and into the
+  ingress buffer's fetch, and from the crossbar stream's wait age into that
+  fetch. Cutting the wait age from the fetch needs a third queue slot in the
+  stream, the buffer and the scheduler's copy of the queue. The large build was synthesized by unit only. Its worst unit is
+  `cps_buf` (-1023 ps in the synthesis report, -751 ps in OpenSTA), then
+  `cps_ord`, `cps_tas_egress`, `cps_xbar` and `cps_tas_common`. The whole
+  large build held 7.2 GB in synthesis before mapping and was ended there,
+  to stay within 8 GB. OpenSTA did not finish `cps_xbar`, `cps_tas_egress`
+  or `cps_tas` alone.
+- Clock gates: only the receive units (`cps_rx`) are behind clock gates.
+  The buffer, ordering, crossbar and egress registers load only with valid
+  data but stay on the free clock.
 - Layout: only units are laid out, and only on the RTL before the changes of this tree
   (see Synthesis and layout). `cps_ord` misses hold at the fast corner by
   30.1 ps and `cps_cfg` by 8.9 ps at outputs, and `cps_tas_egress` misses
@@ -258,7 +342,7 @@ fail `make test`. The list below also holds what is not built or not run.
   for the links and no reset value per slot, which took the small build from
   655,740 to 620,768 cells on its own. The VC1 queues and ordering per TC
   then added state (about 3,700 list flops per port on VC1 in the large
-  build), and the small build now has 724,458 cells. The first estimate that
+  build), and the small build now has 724,314 cells. The first estimate that
   two thirds of the gates sat in the cell bookkeeping was a count printed
   early in synthesis, not a measurement of the netlist.
 - Link-down flush isolation is not built (review DR20). The UR records of a
