@@ -12,3 +12,7 @@ lint_off -rule PINCONNECTEMPTY -file "*rtl/top/cps_top.sv" -match "*'gnt_start'*
 // Checkers are never synthesized, so the flag that holds their assertions off
 // until the first reset may start from an initializer
 lint_off -rule PROCASSINIT -file "*rtl/*/cps_*_checker.sv" -match "*'reset_seen'*"
+
+// The register-file models are never synthesized, so their count of the
+// first read edges may start from an initializer
+lint_off -rule PROCASSINIT -file "*rtl/ram/fakeregfile_*.sv" -match "*'start_edges'*"

@@ -29,8 +29,14 @@ module fakeregfile_64x64 (
     end
   end
 
+  // The core reset reaches the users two edges after it begins, so the enables
+  // of the first two read edges come from the start values and are not checked.
+  int unsigned start_edges = 0;
+
   always @(posedge rclk) begin
-    if (ren_in && wen_in && waddr_in == raddr_in) begin
+    if (start_edges < 2) begin
+      start_edges <= start_edges + 1;
+    end else if (ren_in && wen_in && waddr_in == raddr_in) begin
       $error("read of the word being written");
     end
   end
