@@ -1,3 +1,5 @@
+rtl/common/cps_fifo_checker.sv
+rtl/common/cps_fifo_bind.sv
 rtl/top/cps_rst_checker.sv
 rtl/top/cps_top_bind.sv
 rtl/rx/cps_rx_checker.sv

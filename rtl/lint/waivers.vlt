@@ -16,3 +16,9 @@ lint_off -rule PROCASSINIT -file "*rtl/*/cps_*_checker.sv" -match "*'reset_seen'
 // The register-file models are never synthesized, so their count of the
 // first read edges may start from an initializer
 lint_off -rule PROCASSINIT -file "*rtl/ram/fakeregfile_*.sv" -match "*'start_edges'*"
+
+// The shared queue's ready, slot map and contents are left open where the
+// user needs none of them
+lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'push_ready'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'held'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'slots'*"

@@ -34,11 +34,9 @@ module cps_tx_buffer #(
   logic               bypass;
 
   // READ-AHEAD QUEUE
-  logic [  WIDTH-1:0] queue_word                                    [QUEUE_DEPTH];
-  logic [QUEUE_W-1:0] queue_head;
-  logic [QUEUE_W-1:0] queue_tail;
   logic [  QUEUE_W:0] queue_count;
   logic               queue_write;
+  logic [  WIDTH-1:0] queue_data;
 
   // A beat goes straight to the queue only while nothing older waits in the register file, so
   // the order holds. A read is issued only when the queue has room for its data even if nothing
@@ -82,29 +80,29 @@ module cps_tx_buffer #(
   // QUEUE
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      queue_head  <= '0;
-      queue_tail  <= '0;
-      queue_count <= '0;
-      count       <= '0;
+      count <= '0;
     end else begin
-      if (queue_write) begin
-        queue_tail <= queue_tail + QUEUE_W'(1);
-      end
-      if (pop) begin
-        queue_head <= queue_head + QUEUE_W'(1);
-      end
-      queue_count <= queue_count + (QUEUE_W + 1)'(queue_write) - (QUEUE_W + 1)'(pop);
-      count       <= count + COUNT_W'(push) - COUNT_W'(pop);
+      count <= count + COUNT_W'(push) - COUNT_W'(pop);
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (queue_write) begin
-      queue_word[queue_tail] <= read_pending ? read_data : push_word;
-    end
-  end
+  assign queue_data = read_pending ? read_data : push_word;
 
-  assign head_valid = queue_count != '0;
-  assign head_word  = queue_word[queue_head];
+  cps_fifo #(
+      .WIDTH(WIDTH),
+      .DEPTH(QUEUE_DEPTH)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .push_valid(queue_write),
+      .push_ready(),
+      .push_data (queue_data),
+      .pop_valid (head_valid),
+      .pop_ready (pop),
+      .pop_data  (head_word),
+      .count     (queue_count),
+      .held      (),
+      .slots     ()
+  );
 
 endmodule
