@@ -1,3 +1,5 @@
+rtl/common/cps_rr_arbiter_checker.sv
+rtl/common/cps_rr_arbiter_bind.sv
 rtl/common/cps_fifo_checker.sv
 rtl/common/cps_fifo_bind.sv
 rtl/top/cps_rst_checker.sv

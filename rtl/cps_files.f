@@ -19,6 +19,7 @@ rtl/ram/cps_ram_1r1w.sv
 rtl/ram/cps_ram_1rw.sv
 rtl/common/cps_clock_gate.sv
 rtl/common/cps_inject_shot.sv
+rtl/common/cps_rr_arbiter.sv
 rtl/common/cps_fifo.sv
 rtl/rx/cps_rx_decode.sv
 rtl/rx/cps_rx_route.sv

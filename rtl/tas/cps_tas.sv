@@ -43,14 +43,12 @@ module cps_tas
   logic serve_vc1;
 
   // ARBITRATION
-  logic [NUM_QUEUES-1:0] queue_mask[NUM_EGRESS];  // queues at or after each class pointer
   logic [NUM_QUEUES-1:0] vc1_queue_pick[NUM_EGRESS];
   logic [NUM_QUEUES-1:0] vc0_queue_pick[NUM_EGRESS];
   logic [NUM_EGRESS-1:0] vc1_req;
   logic [NUM_EGRESS-1:0] vc0_req;
-  logic [NUM_EGRESS-1:0] vc1_mask;  // ingresses at or after the VC1 pointer
-  logic [NUM_EGRESS-1:0] wrr_mask;  // ingresses at or after the VC0 pointer
   logic [WEIGHT_W-1:0] wrr_used;  // grants given to the VC0 pointer's ingress
+  logic wrr_stay;  // the VC0 grant leaves the pointer's ingress its turn
   logic [NUM_EGRESS-1:0] ingress_pick;
   logic grant;
 
@@ -74,76 +72,6 @@ module cps_tas
   winner_t winner;
   logic [NUM_EGRESS-1:0] wrr_pointer;  // the ingress at the VC0 pointer
   logic [NUM_EGRESS-1:0] wrr_last;  // a VC0 grant to the ingress ends its turn
-  logic [NUM_QUEUES-1:0] vc1_queue_next[NUM_EGRESS];
-  logic [NUM_QUEUES-1:0] vc0_queue_next[NUM_EGRESS];
-
-  function automatic logic [NUM_EGRESS-1:0] first_ingress(input logic [NUM_EGRESS-1:0] request,
-                                                          input logic [NUM_EGRESS-1:0] mask);
-    logic [NUM_EGRESS-1:0] pool;
-    logic [NUM_EGRESS-1:0] result;
-    logic                  found;
-    pool   = (|(request & mask)) ? request & mask : request;
-    result = '0;
-    found  = 1'b0;
-    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
-      if (pool[ingress] && !found) begin
-        result[ingress] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    return result;
-  endfunction
-
-  // Round-robin mask of the ingresses after the one-hot winner, all of them after the last
-  function automatic logic [NUM_EGRESS-1:0] ingress_after(input logic [NUM_EGRESS-1:0] onehot);
-    logic [NUM_EGRESS-1:0] result;
-    logic                  carry;
-    carry = 1'b0;
-    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
-      result[ingress] = carry;
-      carry |= onehot[ingress];
-    end
-    return (|result) ? result : '1;
-  endfunction
-
-  function automatic logic [NUM_EGRESS-1:0] ingress_from(input logic [NUM_EGRESS-1:0] onehot);
-    logic [NUM_EGRESS-1:0] result;
-    logic                  carry;
-    carry = 1'b0;
-    for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
-      carry |= onehot[ingress];
-      result[ingress] = carry;
-    end
-    return result;
-  endfunction
-
-  function automatic logic [NUM_QUEUES-1:0] first_queue(input logic [NUM_QUEUES-1:0] request,
-                                                        input logic [NUM_QUEUES-1:0] mask);
-    logic [NUM_QUEUES-1:0] pool;
-    logic [NUM_QUEUES-1:0] result;
-    logic                  found;
-    pool   = (|(request & mask)) ? request & mask : request;
-    result = '0;
-    found  = 1'b0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      if (pool[queue] && !found) begin
-        result[queue] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [NUM_QUEUES-1:0] queue_after(input logic [NUM_QUEUES-1:0] onehot);
-    logic [NUM_QUEUES-1:0] result;
-    logic                  carry;
-    carry = 1'b0;
-    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      result[queue] = carry;
-      carry |= onehot[queue];
-    end
-    return (|result) ? result : '1;
-  endfunction
 
   // LINK VC OF THIS EGRESS
   if (EGRESS == LOCAL_PORT) begin : g_local
@@ -240,22 +168,57 @@ module cps_tas
   end
 
   // LINK VC1 BEFORE VC0
-  // Both levels are picked side by side, and the choice between them comes last
+  // Both levels are picked side by side under one class pointer per ingress, and the choice
+  // between them comes last
   for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_level
     assign vc1_req[ingress] = |(sched_ready[ingress] & link_vc1);
     assign vc0_req[ingress] = |(sched_ready[ingress] & ~link_vc1);
-    assign vc1_queue_pick[ingress] = first_queue(sched_ready[ingress] & link_vc1, queue_mask[ingress]);
-    assign vc0_queue_pick[ingress] = first_queue(sched_ready[ingress] & ~link_vc1, queue_mask[ingress]);
-    assign vc1_queue_next[ingress] = queue_after(vc1_queue_pick[ingress]);
-    assign vc0_queue_next[ingress] = queue_after(vc0_queue_pick[ingress]);
+
+    cps_rr_arbiter #(
+        .WIDTH(NUM_QUEUES),
+        .PICKS(2)
+    ) u_queue_arbiter (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .request({sched_ready[ingress] & link_vc1, sched_ready[ingress] & ~link_vc1}),
+        .grant  ({vc1_queue_pick[ingress], vc0_queue_pick[ingress]}),
+        .take   (grant && ingress_pick[ingress]),
+        .winner (serve_vc1 ? vc1_queue_pick[ingress] : vc0_queue_pick[ingress]),
+        .stay   (1'b0),
+        .pointer()
+    );
   end
 
   // Round robin over ingresses on VC1, weighted round robin on VC0
   assign serve_vc1 = |vc1_req;
-  assign vc1_ingress_pick = first_ingress(vc1_req, vc1_mask);
-  assign vc0_ingress_pick = first_ingress(vc0_req, wrr_mask);
   assign ingress_pick = serve_vc1 ? vc1_ingress_pick : vc0_ingress_pick;
   assign grant = gnt.may_grant && (|vc1_req || |vc0_req);
+
+  cps_rr_arbiter #(
+      .WIDTH(NUM_EGRESS)
+  ) u_vc1_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(vc1_req),
+      .grant  (vc1_ingress_pick),
+      .take   (grant && serve_vc1),
+      .winner (vc1_ingress_pick),
+      .stay   (1'b0),
+      .pointer()
+  );
+
+  cps_rr_arbiter #(
+      .WIDTH(NUM_EGRESS)
+  ) u_wrr_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(vc0_req),
+      .grant  (vc0_ingress_pick),
+      .take   (grant && !serve_vc1),
+      .winner (vc0_ingress_pick),
+      .stay   (wrr_stay),
+      .pointer(wrr_pointer)
+  );
 
   // The winner of each level is read out on its own, and the level is chosen last, so the wide
   // OR of the VC1 requests does not steer the read-out
@@ -292,38 +255,24 @@ module cps_tas
 
   // WEIGHTED ROUND ROBIN
   // Whether a VC0 grant ends an ingress's turn is known before the pick: the pointer's ingress
-  // ends it at its weight, any other after one grant. A weight of 0 counts as 1.
-  assign wrr_pointer = first_ingress('1, wrr_mask);
-
+  // ends it at its weight, any other after one grant. A weight of 0 counts as 1. While the turn
+  // goes on, the pointer stops at the granted ingress.
   for (genvar ingress = 0; ingress < NUM_EGRESS; ingress++) begin : g_turn
     logic [WEIGHT_W-1:0] used_after;
     assign used_after = wrr_pointer[ingress] ? wrr_used + WEIGHT_W'(1) : WEIGHT_W'(1);
     assign wrr_last[ingress] = used_after >= weight[ingress];
   end
 
-  // ARBITER STATE
+  assign wrr_stay = !(|(vc0_ingress_pick & wrr_last));
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      vc1_mask <= '1;
-      wrr_mask <= '1;
       wrr_used <= '0;
-      for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
-        queue_mask[ingress] <= '1;
-      end
-    end else if (grant) begin
-      for (int ingress = 0; ingress < NUM_EGRESS; ingress++) begin
-        if (ingress_pick[ingress]) begin
-          queue_mask[ingress] <= serve_vc1 ? vc1_queue_next[ingress] : vc0_queue_next[ingress];
-        end
-      end
-      if (serve_vc1) begin
-        vc1_mask <= ingress_after(ingress_pick);
-      end else if (|(ingress_pick & wrr_last)) begin
-        wrr_mask <= ingress_after(ingress_pick);
+    end else if (grant && !serve_vc1) begin
+      if (!wrr_stay) begin
         wrr_used <= '0;
       end else begin
-        wrr_mask <= ingress_from(ingress_pick);
-        wrr_used <= (|(ingress_pick & wrr_pointer)) ? wrr_used + WEIGHT_W'(1) : WEIGHT_W'(1);
+        wrr_used <= (|(vc0_ingress_pick & wrr_pointer)) ? wrr_used + WEIGHT_W'(1) : WEIGHT_W'(1);
       end
     end
   end

@@ -10,6 +10,7 @@ rtl/ram/fakeram7_64x256.sv
 rtl/ram/fakeram7_256x32.sv
 rtl/ram/fakeram7_64x28.sv
 rtl/ram/cps_ram_1rw.sv
+rtl/common/cps_rr_arbiter.sv
 rtl/tas/cps_tas_walk.sv
 rtl/tas/cps_tas_table.sv
 rtl/tas/cps_tas_lookahead.sv
@@ -29,6 +30,8 @@ rtl/tas/cps_tas_bind.sv
 rtl/tas/cps_tas_egress_bind.sv
 rtl/tas/cps_tas_common_checker.sv
 rtl/tas/cps_tas_common_bind.sv
+rtl/common/cps_rr_arbiter_checker.sv
+rtl/common/cps_rr_arbiter_bind.sv
 dv/unit/tas/tb_egress.sv
 dv/unit/tas/wrr_harness.sv
 dv/unit/tas/tb.sv

@@ -13,6 +13,7 @@ rtl/ram/fakeregfile_32x46.sv
 rtl/ram/fakeregfile_64x64.sv
 rtl/ram/cps_ram_1r1w.sv
 rtl/common/cps_inject_shot.sv
+rtl/common/cps_rr_arbiter.sv
 rtl/common/cps_fifo.sv
 rtl/xbar/cps_xbar_stream.sv
 rtl/xbar/cps_xbar_egress.sv
@@ -28,6 +29,8 @@ rtl/tx/cps_tx_buffer.sv
 rtl/tx/cps_tx.sv
 rtl/tx/cps_tx_checker.sv
 rtl/tx/cps_tx_bind.sv
+rtl/common/cps_rr_arbiter_checker.sv
+rtl/common/cps_rr_arbiter_bind.sv
 rtl/common/cps_fifo_checker.sv
 rtl/common/cps_fifo_bind.sv
 dv/unit/xbar/tb.sv
