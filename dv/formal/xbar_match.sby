@@ -6,11 +6,12 @@ timeout 1800
 abc pdr
 
 [script]
-read_slang -D CPS_BUILD_SMALL --top formal_xbar_match cps_pkg.sv cps_stream_if.sv cps_xbar_stream.sv xbar_match.sv
+read_slang -D CPS_BUILD_SMALL --top formal_xbar_match cps_pkg.sv cps_stream_if.sv cps_rr_arbiter.sv cps_xbar_stream.sv xbar_match.sv
 prep -top formal_xbar_match
 
 [files]
 ../../rtl/common/cps_pkg.sv
 ../../rtl/if/cps_stream_if.sv
+../../rtl/common/cps_rr_arbiter.sv
 ../../rtl/xbar/cps_xbar_stream.sv
 xbar_match.sv

@@ -14,36 +14,21 @@ module cps_xbar_event
     cps_event_if.src err_event
 );
 
-  logic [NUM_SOURCES-1:0] prio_mask;  // sources at or after the round-robin pointer
-  logic [NUM_SOURCES-1:0] request_high;
   logic [NUM_SOURCES-1:0] pick;
-  logic [NUM_SOURCES-1:0] above;
   logic [          127:0] pick_hdr;
 
-  assign request_high = report_valid & prio_mask;
-
-  always_comb begin
-    logic [NUM_SOURCES-1:0] pool;
-    logic                   found;
-    pool  = (|request_high) ? request_high : report_valid;
-    pick  = '0;
-    found = 1'b0;
-    for (int source = 0; source < NUM_SOURCES; source++) begin
-      if (pool[source] && !found) begin
-        pick[source] = 1'b1;
-        found = 1'b1;
-      end
-    end
-  end
-
-  always_comb begin
-    logic carry;
-    carry = 1'b0;
-    for (int source = 0; source < NUM_SOURCES; source++) begin
-      above[source] = carry;
-      carry |= pick[source];
-    end
-  end
+  cps_rr_arbiter #(
+      .WIDTH(NUM_SOURCES)
+  ) u_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(report_valid),
+      .grant  (pick),
+      .take   (|report_valid),
+      .winner (pick),
+      .stay   (1'b0),
+      .pointer()
+  );
 
   always_comb begin
     pick_hdr = '0;
@@ -56,13 +41,9 @@ module cps_xbar_event
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      prio_mask       <= '1;
       err_event.valid <= 1'b0;
     end else begin
       err_event.valid <= |report_valid;
-      if (|report_valid) begin
-        prio_mask <= above;
-      end
     end
   end
 

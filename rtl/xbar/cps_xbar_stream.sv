@@ -99,7 +99,6 @@ module cps_xbar_stream
   logic [NUM_EGRESS-1:0] waiting_next;
   logic                  track_valid;
   logic [NUM_EGRESS-1:0] track;  // the waiting egress whose age is counted, one-hot
-  logic [NUM_EGRESS-1:0] track_mask;  // egresses after the last one tracked
   logic [NUM_EGRESS-1:0] track_next;
   logic [     AGE_W-1:0] track_age;
   logic                  track_due;
@@ -109,36 +108,12 @@ module cps_xbar_stream
   logic [NUM_EGRESS-1:0] request;
   logic [NUM_EGRESS-1:0] request_due;
   logic [NUM_EGRESS-1:0] request_hungry;
-  logic [NUM_EGRESS-1:0] request_high;
   logic [NUM_EGRESS-1:0] pool;
-  logic [NUM_EGRESS-1:0] prio_mask;  // egresses at or after the round-robin pointer
+  logic [NUM_EGRESS-1:0] pool_pick;
   logic                  accept;
   logic [    PORT_W-1:0] accept_egress;
   logic [   BEATS_W-1:0] accept_beats;
   logic                  accept_stored;
-
-  function automatic logic [NUM_EGRESS-1:0] lowest_one(input logic [NUM_EGRESS-1:0] vector);
-    logic [NUM_EGRESS-1:0] result;
-    logic                  found;
-    result = '0;
-    found  = 1'b0;
-    for (int e = 0; e < NUM_EGRESS; e++) begin
-      if (vector[e] && !found) begin
-        result[e] = 1'b1;
-        found = 1'b1;
-      end
-    end
-    return result;
-  endfunction
-
-  function automatic logic [NUM_EGRESS-1:0] above_of(input logic [NUM_EGRESS-1:0] onehot);
-    logic [NUM_EGRESS-1:0] result;
-    result[0] = 1'b0;
-    for (int e = 1; e < NUM_EGRESS; e++) begin
-      result[e] = result[e-1] | onehot[e-1];
-    end
-    return result;
-  endfunction
 
   // ACCEPT ARBITER
   // The rules are registered, so the grant registers, the rule registers and the round-robin
@@ -149,11 +124,24 @@ module cps_xbar_stream
   // Egresses whose buffers run low come next, so streams are not spent on egresses already well fed
   assign request_hungry = request & egr_hungry;
   assign pool = (|request_hungry) ? request_hungry : request;
-  assign request_high = pool & prio_mask;
 
-  assign acc_win = (|request_due) ? request_due : lowest_one((|request_high) ? request_high : pool);
+  // The pointer passes the egress taken, also when that is a due one
+  cps_rr_arbiter #(
+      .WIDTH(NUM_EGRESS)
+  ) u_accept_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .request(pool),
+      .grant  (pool_pick),
+      .take   (accept),
+      .winner (acc_win),
+      .stay   (1'b0),
+      .pointer()
+  );
 
-  assign accept = |acc_win;
+  assign acc_win = (|request_due) ? request_due : pool_pick;
+
+  assign accept  = |acc_win;
 
   always_comb begin
     accept_egress = '0;
@@ -165,14 +153,6 @@ module cps_xbar_stream
         accept_beats  = gnt_beats[e];
         accept_stored = gnt_stored[e];
       end
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      prio_mask <= '1;
-    end else if (accept) begin
-      prio_mask <= above_of(acc_win);
     end
   end
 
@@ -262,14 +242,25 @@ module cps_xbar_stream
   assign track_end = !track_valid || (track & waiting_next) == '0 || track_age == AGE_W'(DUE_AGE + HOLD_CYCLES);
   assign due = track_due ? track : '0;
   assign waiting_next = (waiting | gnt_req) & ~acc_win & head_elig;
-  assign track_next = lowest_one((|(waiting_next & track_mask)) ? waiting_next & track_mask : waiting_next);
+
+  cps_rr_arbiter #(
+      .WIDTH(NUM_EGRESS)
+  ) u_track_arbiter (
+      .clk    (clk),
+      .rst_n  (rst_n && src_rst_n),
+      .request(waiting_next),
+      .grant  (track_next),
+      .take   (track_end && |waiting_next),
+      .winner (track_next),
+      .stay   (1'b0),
+      .pointer()
+  );
 
   always_ff @(posedge clk) begin
     if (!rst_n || !src_rst_n) begin
       waiting     <= '0;
       track_valid <= 1'b0;
       track       <= '0;
-      track_mask  <= '1;
       track_age   <= '0;
       hold        <= 1'b0;
     end else begin
@@ -278,9 +269,6 @@ module cps_xbar_stream
         track_valid <= |waiting_next;
         track       <= track_next;
         track_age   <= '0;
-        if (|waiting_next) begin
-          track_mask <= above_of(track_next);
-        end
       end else begin
         track_age <= track_age + AGE_W'(1);
       end
