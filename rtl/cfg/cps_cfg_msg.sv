@@ -195,26 +195,23 @@ module cps_cfg_msg
   end
 
   // ROUND ROBIN OVER THE REQUESTS
-  logic [REQS-1:0] next_q;  // one-hot
-  logic [REQS-1:0] after;
-  logic [REQS-1:0] candidates;
-
   assign req[ERR_REQS-1:0]       = err_pending_q;
   assign req[INTX_REQ+:NUM_INTX] = up_wire ^ sent_q;
   assign req[ACK_REQ]            = ack_count_q != '0;
-
-  assign after                   = req & ~(next_q - REQS'(1));
-  assign candidates              = (|after) ? after : req;
-  assign pick                    = candidates & (~candidates + REQS'(1));
   assign msg_valid               = |req;
 
-  always_ff @(posedge clk) begin
-    if (!pcie_rst_n) begin
-      next_q <= REQS'(1);
-    end else if (handoff) begin
-      next_q <= {pick[REQS-2:0], pick[REQS-1]};
-    end
-  end
+  cps_rr_arbiter #(
+      .WIDTH(REQS)
+  ) u_arbiter (
+      .clk    (clk),
+      .rst_n  (pcie_rst_n),
+      .request(req),
+      .grant  (pick),
+      .take   (handoff),
+      .winner (pick),
+      .stay   (1'b0),
+      .pointer()
+  );
 
   // MESSAGE OF THE PICKED REQUEST
   function automatic logic [7:0] err_code(input int kind);

@@ -39,10 +39,7 @@ module cps_cfg_sink
 );
 
   localparam int HDR_DW = 4;
-  localparam int NP_PTR_W = $clog2(SINK_ENTRIES);
   localparam int RECORDS = 8;  // flushed requests waiting for their UR completion
-  localparam int RECORD_PTR_W = $clog2(RECORDS);
-  localparam int RECORD_CNT_W = $clog2(RECORDS + 1);
 
   // CREDITS, one pool per class shared by both VCs
   // A class reports its free entries, and the scheduler takes off the grant still in flight.
@@ -214,45 +211,35 @@ module cps_cfg_sink
   endfunction
 
   // NON-POSTED QUEUE, space is guaranteed by the credits
-  link_req_t np_queue_q[SINK_ENTRIES];
-  logic [NP_PTR_W-1:0] np_wr_q;
-  logic [NP_PTR_W-1:0] np_rd_q;
-  logic [SINK_CNT_W-1:0] np_count_q;
-  logic np_push;
-  logic np_pop;
+  link_req_t                    np_queue_q [SINK_ENTRIES];
+  link_req_t                    np_head;
+  link_req_t [SINK_ENTRIES-1:0] np_slots;
+  logic      [  SINK_CNT_W-1:0] np_count_q;
+  logic      [SINK_ENTRIES-1:0] np_held_q;
+  logic                         np_push;
+  logic                         np_pop;
 
   assign np_push = tlp_good && tlp_cls == CLS_NP;
 
-  always_ff @(posedge clk) begin
-    if (np_push) begin
-      np_queue_q[np_wr_q] <= decode_np(tlp_hdr, lsink.src, lsink.desc.loc_op);
-    end
-  end
+  cps_fifo #(
+      .WIDTH($bits(link_req_t)),
+      .DEPTH(SINK_ENTRIES)
+  ) u_np_queue (
+      .clk       (clk),
+      .rst_n     (pcie_rst_n),
+      .push_valid(np_push),
+      .push_ready(),
+      .push_data (decode_np(tlp_hdr, lsink.src, lsink.desc.loc_op)),
+      .pop_valid (),
+      .pop_ready (np_pop),
+      .pop_data  (np_head),
+      .count     (np_count_q),
+      .held      (np_held_q),
+      .slots     (np_slots)
+  );
 
-  logic [SINK_ENTRIES-1:0] np_held_q;
-
-  always_ff @(posedge clk) begin
-    if (!pcie_rst_n) begin
-      np_wr_q    <= '0;
-      np_rd_q    <= '0;
-      np_count_q <= '0;
-      np_held_q  <= '0;
-    end else begin
-      if (np_push) begin
-        np_wr_q <= np_wr_q + NP_PTR_W'(1);
-      end
-      if (np_pop) begin
-        np_rd_q <= np_rd_q + NP_PTR_W'(1);
-      end
-      np_count_q <= np_count_q + SINK_CNT_W'(np_push) - SINK_CNT_W'(np_pop);
-      for (int entry = 0; entry < SINK_ENTRIES; entry++) begin
-        if (np_push && np_wr_q == NP_PTR_W'(entry)) begin
-          np_held_q[entry] <= 1'b1;
-        end else if (np_pop && np_rd_q == NP_PTR_W'(entry)) begin
-          np_held_q[entry] <= 1'b0;
-        end
-      end
-    end
+  for (genvar entry = 0; entry < SINK_ENTRIES; entry++) begin : g_np_entry
+    assign np_queue_q[entry] = np_slots[entry];
   end
 
   assign release_np_pop = np_pop;
@@ -263,7 +250,6 @@ module cps_cfg_sink
   logic [NUM_PORTS-1:0][PORT_W-1:0] ur_port;
   logic [NUM_PORTS-1:0]             ur_ready;
   logic [NUM_PORTS-1:0]             ur_pick;
-  logic [NUM_PORTS-1:0]             ur_next_q;  // one-hot round-robin pointer
   logic [        127:0]             ur_pick_hdr;
   logic [   PORT_W-1:0]             ur_pick_port;
   logic                             ur_take;
@@ -275,13 +261,18 @@ module cps_cfg_sink
     assign ur_req[port].ready = ur_ready[port];
   end
 
-  // Pick the first valid port at or after the pointer.
-  logic [NUM_PORTS-1:0] ur_after;
-  logic [NUM_PORTS-1:0] ur_candidates;
-
-  assign ur_after      = ur_valid & ~(ur_next_q - NUM_PORTS'(1));
-  assign ur_candidates = (|ur_after) ? ur_after : ur_valid;
-  assign ur_pick       = ur_candidates & (~ur_candidates + NUM_PORTS'(1));
+  cps_rr_arbiter #(
+      .WIDTH(NUM_PORTS)
+  ) u_ur_arbiter (
+      .clk    (clk),
+      .rst_n  (pcie_rst_n),
+      .request(ur_valid),
+      .grant  (ur_pick),
+      .take   (ur_take),
+      .winner (ur_pick),
+      .stay   (1'b0),
+      .pointer()
+  );
 
   always_comb begin
     ur_pick_hdr  = '0;
@@ -297,56 +288,51 @@ module cps_cfg_sink
   // UR RECORDS
   // Flushed requests have entries of their own and never use the register port, so their
   // completions never wait for completion space that configuration requests hold.
-  cpl_info_t                    record_info_q  [RECORDS];
-  logic      [      PORT_W-1:0] record_port_q  [RECORDS];
-  logic      [RECORD_PTR_W-1:0] record_wr_q;
-  logic      [RECORD_PTR_W-1:0] record_rd_q;
-  logic      [RECORD_CNT_W-1:0] record_count_q;
-  logic      [     RECORDS-1:0] record_held_q;
-  logic                         record_pop;
-  logic                         record_full;
+  typedef struct packed {
+    cpl_info_t         info;
+    logic [PORT_W-1:0] port;
+  } record_t;
 
-  assign record_full = record_count_q == RECORD_CNT_W'(RECORDS);
+  record_t               record_new;
+  record_t               record_head;
+  record_t [RECORDS-1:0] record_slots;
+  logic    [ PORT_W-1:0] record_port_q [RECORDS];
+  logic    [RECORDS-1:0] record_held_q;
+  logic                  record_room;
+  logic                  record_pop;
+  logic                  record_full;
+
+  assign record_full = !record_room;
   assign ur_ready    = (!record_full && pcie_rst_n) ? ur_pick : '0;
   assign ur_take    = |ur_ready;
   assign record_pop = record_valid && record_ready;
 
-  always_ff @(posedge clk) begin
-    if (ur_take) begin
-      record_info_q[record_wr_q] <= ur_info(ur_pick_hdr);
-      record_port_q[record_wr_q] <= ur_pick_port;
-    end
+  assign record_new.info = ur_info(ur_pick_hdr);
+  assign record_new.port = ur_pick_port;
+
+  cps_fifo #(
+      .WIDTH($bits(record_t)),
+      .DEPTH(RECORDS)
+  ) u_records (
+      .clk       (clk),
+      .rst_n     (pcie_rst_n),
+      .push_valid(ur_take),
+      .push_ready(record_room),
+      .push_data (record_new),
+      .pop_valid (record_valid),
+      .pop_ready (record_pop),
+      .pop_data  (record_head),
+      .count     (),
+      .held      (record_held_q),
+      .slots     (record_slots)
+  );
+
+  for (genvar entry = 0; entry < RECORDS; entry++) begin : g_record_entry
+    assign record_port_q[entry] = record_slots[entry].port;
   end
 
-  always_ff @(posedge clk) begin
-    if (!pcie_rst_n) begin
-      record_wr_q    <= '0;
-      record_rd_q    <= '0;
-      record_count_q <= '0;
-      record_held_q  <= '0;
-      ur_next_q      <= NUM_PORTS'(1);
-    end else begin
-      if (ur_take) begin
-        record_wr_q <= record_wr_q + RECORD_PTR_W'(1);
-        ur_next_q   <= {ur_pick[NUM_PORTS-2:0], ur_pick[NUM_PORTS-1]};
-      end
-      if (record_pop) begin
-        record_rd_q <= record_rd_q + RECORD_PTR_W'(1);
-      end
-      record_count_q <= record_count_q + RECORD_CNT_W'(ur_take) - RECORD_CNT_W'(record_pop);
-      for (int entry = 0; entry < RECORDS; entry++) begin
-        if (ur_take && record_wr_q == RECORD_PTR_W'(entry)) begin
-          record_held_q[entry] <= 1'b1;
-        end else if (record_pop && record_rd_q == RECORD_PTR_W'(entry)) begin
-          record_held_q[entry] <= 1'b0;
-        end
-      end
-    end
-  end
-
-  assign record_valid = record_count_q != '0;
-  assign record_info  = record_info_q[record_rd_q];
-  assign record_port  = record_port_q[record_rd_q];
+  assign record_info = record_head.info;
+  assign record_port = record_head.port;
 
   // ERROR LOG OF A FLUSHED REQUEST
   logic              flush_new_q;
@@ -375,7 +361,7 @@ module cps_cfg_sink
 
   // LINK REQUEST
   assign link_valid        = np_count_q != '0 && cpl_space;
-  assign link_req          = np_queue_q[np_rd_q];
+  assign link_req          = np_head;
   assign np_pop            = link_grant;
 
   // QUEUED COMPLETIONS PER PORT

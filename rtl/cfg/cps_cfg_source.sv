@@ -42,7 +42,6 @@ module cps_cfg_source
 );
 
   localparam int LANES = 4;
-  localparam int PTR_W = $clog2(CPL_ENTRIES);
   localparam int STREAM_ENTRIES = 2;
 
   typedef struct packed {
@@ -105,9 +104,8 @@ module cps_cfg_source
 
   // COMPLETION QUEUE
   entry_t                   queue_q                                               [CPL_ENTRIES];
+  entry_t [CPL_ENTRIES-1:0] queue_slots;
   logic   [CPL_ENTRIES-1:0] held_q;
-  logic   [      PTR_W-1:0] wr_q;
-  logic   [      PTR_W-1:0] rd_q;
   logic   [  CPL_CNT_W-1:0] count_q;
   logic   [  CPL_CNT_W-1:0] reserved_q;  // queued plus still in the register port
   logic                     head_valid;
@@ -116,40 +114,35 @@ module cps_cfg_source
   logic   [     NUM_VC-1:0] record_pop_vc;
   logic                     pop;
 
-  assign head_valid = count_q != '0;
-  assign head       = queue_q[rd_q];
-  assign pop        = |pop_vc;
-  assign cpl_space  = reserved_q < CPL_CNT_W'(CPL_ENTRIES);
+  assign pop       = |pop_vc;
+  assign cpl_space = reserved_q < CPL_CNT_W'(CPL_ENTRIES);
 
-  always_ff @(posedge clk) begin
-    if (cpl_valid) begin
-      queue_q[wr_q] <= new_entry;
-    end
+  cps_fifo #(
+      .WIDTH($bits(entry_t)),
+      .DEPTH(CPL_ENTRIES)
+  ) u_queue (
+      .clk       (clk),
+      .rst_n     (pcie_rst_n),
+      .push_valid(cpl_valid),
+      .push_ready(),
+      .push_data (new_entry),
+      .pop_valid (head_valid),
+      .pop_ready (pop),
+      .pop_data  (head),
+      .count     (count_q),
+      .held      (held_q),
+      .slots     (queue_slots)
+  );
+
+  for (genvar entry = 0; entry < CPL_ENTRIES; entry++) begin : g_queue_entry
+    assign queue_q[entry] = queue_slots[entry];
   end
 
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin
-      wr_q       <= '0;
-      rd_q       <= '0;
-      count_q    <= '0;
       reserved_q <= '0;
-      held_q     <= '0;
     end else begin
-      if (cpl_valid) begin
-        wr_q <= wr_q + PTR_W'(1);
-      end
-      if (pop) begin
-        rd_q <= rd_q + PTR_W'(1);
-      end
-      count_q    <= count_q + CPL_CNT_W'(cpl_valid) - CPL_CNT_W'(pop);
       reserved_q <= reserved_q + CPL_CNT_W'(cpl_reserve) - CPL_CNT_W'(pop);
-      for (int entry = 0; entry < CPL_ENTRIES; entry++) begin
-        if (cpl_valid && wr_q == PTR_W'(entry)) begin
-          held_q[entry] <= 1'b1;
-        end else if (pop && rd_q == PTR_W'(entry)) begin
-          held_q[entry] <= 1'b0;
-        end
-      end
     end
   end
 
@@ -330,41 +323,32 @@ module cps_cfg_source
 
   // STREAMS, one per store VC in accept order
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_stream
-    entry_t stream_q[STREAM_ENTRIES];
-    logic stream_wr_q;
-    logic stream_rd_q;
-    logic [1:0] stream_count_q;
-    logic stream_pop;
-    logic stream_push;
+    logic   stream_pop;
+    logic   stream_push;
+    entry_t stream_new;
     entry_t stream_head;
 
-    assign stream_head = stream_q[stream_rd_q];
     assign stream_pop  = lstrm[vc].valid && lstrm[vc].ready;
     assign stream_push = pop_vc[vc] || record_pop_vc[vc] || msg_pop_vc[vc];
+    assign stream_new  = msg_pop_vc[vc] ? msg_entry_q : record_pop_vc[vc] ? record_entry : head;
 
-    always_ff @(posedge clk) begin
-      if (stream_push) begin
-        stream_q[stream_wr_q] <= msg_pop_vc[vc] ? msg_entry_q : record_pop_vc[vc] ? record_entry : head;
-      end
-    end
+    cps_fifo #(
+        .WIDTH($bits(entry_t)),
+        .DEPTH(STREAM_ENTRIES)
+    ) u_stream (
+        .clk       (clk),
+        .rst_n     (pcie_rst_n),
+        .push_valid(stream_push),
+        .push_ready(),
+        .push_data (stream_new),
+        .pop_valid (lstrm[vc].valid),
+        .pop_ready (stream_pop),
+        .pop_data  (stream_head),
+        .count     (),
+        .held      (),
+        .slots     ()
+    );
 
-    always_ff @(posedge clk) begin
-      if (!pcie_rst_n) begin
-        stream_wr_q    <= 1'b0;
-        stream_rd_q    <= 1'b0;
-        stream_count_q <= '0;
-      end else begin
-        if (stream_push) begin
-          stream_wr_q <= !stream_wr_q;
-        end
-        if (stream_pop) begin
-          stream_rd_q <= !stream_rd_q;
-        end
-        stream_count_q <= stream_count_q + 2'(stream_push) - 2'(stream_pop);
-      end
-    end
-
-    assign lstrm[vc].valid     = stream_count_q != '0;
     assign lstrm[vc].beat.data = BEAT_W'(stream_head.lanes);
     assign lstrm[vc].beat.par  = BEAT_DW'(stream_head.par);
     assign lstrm[vc].beat.dwen = BEAT_DW'(stream_head.dwen);

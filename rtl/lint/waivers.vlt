@@ -17,9 +17,11 @@ lint_off -rule PROCASSINIT -file "*rtl/*/cps_*_checker.sv" -match "*'reset_seen'
 // first read edges may start from an initializer
 lint_off -rule PROCASSINIT -file "*rtl/ram/fakeregfile_*.sv" -match "*'start_edges'*"
 
-// The shared queue's ready, slot map and contents and the arbiter's pointer
-// are left open where the user needs none of them
+// The shared queue's ready, valid, count, slot map and contents and the
+// arbiter's pointer are left open where the user needs none of them
 lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'push_ready'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'pop_valid'*"
+lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'count'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'held'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'slots'*"
 lint_off -rule PINCONNECTEMPTY -file "*rtl/*.sv" -match "*'pointer'*"
