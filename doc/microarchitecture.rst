@@ -60,6 +60,51 @@ Resets
   ended with ``abort``, and one matched but not started is delivered as a
   single ``abort`` beat so that the egress gives back its credits.
 
+Shared modules
+--------------
+
+Round-robin picks and small queues of flops are built from two modules in
+``rtl/common``. A checker is bound into every instance of each.
+
+``cps_rr_arbiter`` grants the first request at or after its pointer, or the
+first request when there is none at or after it. The pointer is kept as a
+mask of the requesters at or after it, so a pick is a masked find-first with
+a fallback, and the mask is all ones after reset and after a grant to the
+last requester. Several request sets can be picked side by side under one
+pointer (``PICKS``), as the VC1 and VC0 class picks of one ingress are in
+``cps_tas``.
+
+=========== ======================================================================
+port        meaning
+=========== ======================================================================
+``request`` requests of each set
+``grant``   one-hot grant of each set, none without a request
+``take``    a grant is taken, so the pointer moves
+``winner``  the requester taken, one-hot, usually a grant (the crossbar stream
+            may take a due egress instead)
+``stay``    the pointer moves to the winner instead of past it (a weighted turn
+            that goes on)
+``pointer`` the requester first in turn, one-hot
+=========== ======================================================================
+
+The checker asserts that every grant is one-hot and goes to a requester,
+that a set with a request has a grant, and that a request held high is passed
+over by fewer than ``WIDTH`` takes of its own set's grants. Takes that stop at
+the winner are not counted, and a take of a winner from elsewhere starts the
+count again, because it may move the pointer back.
+
+``cps_fifo`` is a ring of ``DEPTH`` words of ``WIDTH`` bits (a power of two
+of at least 2, at most 4,096 bits in all; larger arrays stay behind the RAM
+wrappers). The pointers, the count and the map of held slots are reset, and
+the words are not. A push is made by ``push_valid`` alone and a pop by
+``pop_ready`` alone, so the user pushes only while ``push_ready`` is high and
+pops only while ``pop_valid`` is high. The count, the held slots and every
+word are outputs, for users that search the queue (the local sink and source
+report the ports their queued completions go to). The checker keeps a
+reference queue that shifts at every pop and asserts no push when full, no
+pop when empty, the order of the words, and a count within the depth that
+matches the held slots.
+
 Ingress pipeline: cps_rx
 ------------------------
 
@@ -757,7 +802,7 @@ wraps.
 Two timing points matter when a word is corrupted:
 
 - A beat that arrives while the register file is empty and the read-ahead
-  queue has room bypasses the register file into ``u_buffer.queue_word[0:3]``
+  queue has room bypasses the register file into ``u_buffer.u_queue.ring[0:3]``
   (flops) and never has a word in the macros. Only a beat written with
   ``u_buffer.ram_write`` high is in the macros, at ``u_buffer.write_addr``.
 - Every store reads ahead. A word changed after its read has been issued

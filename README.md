@@ -264,10 +264,19 @@ fail `make test`. The list below also holds what is not built or not run.
 - Link-down flush isolation is not built (review DR20). The UR records of a
   flush leave in order, so a link partner that holds `tx_ready` low delays
   the UR completions of every other port (test `flush_isolate`).
-- Shared modules: one module (`cps_inject_shot`) keeps the one-shot
-  injection state of the three hops. The round-robin arbiters of `cps_tas`,
-  `cps_xbar` and `cps_cfg` and the ring FIFOs of `cps_tx_buffer`,
-  `cps_cfg_source` and `cps_cfg_sink` are still written separately.
+- Shared modules: the round-robin picks of `cps_tas`, `cps_xbar` and
+  `cps_cfg` come from `cps_rr_arbiter`, and the flop queues of
+  `cps_tx_buffer`, `cps_cfg_sink` and `cps_cfg_source` from `cps_fifo`.
+  Each converted module was proved cycle for cycle equal to its hand-written
+  version with Yosys at both builds' sizes, by equivalence induction with
+  the state matched by name and each old pointer mapped onto the arbiter's
+  mask (`cps_xbar_event` by a property-directed proof of a miter), except
+  `cps_xbar_stream`. There the induction fails on a state that cannot be
+  reached (a tracked egress that is not one-hot), and the property-directed
+  proof had not closed after about four minutes of solver time, so the
+  stream rests on `unit.xbar` and the top-level tests. The local source's
+  choice between its two heads when they share a slot is a toggle, not a
+  pick, and stays as it is.
 - Reference model: a nullified TLP is accepted within 32 cycles of a reset
   of its own egress or source port, because the model is not told when a
   port's link reset request rises. After a hot reset the model drops every
@@ -314,4 +323,7 @@ fail `make test`. The list below also holds what is not built or not run.
   `cps_rx` miter fails its base case at depth 3 (not diagnosed: the
   mutant may now be observable, or the miter's state match out of date),
   and the `cps_buf_stream` proof did not finish in 15 minutes. D3_01 has no test that kills it yet (see the
-  test plan).
+  test plan). D1_05 and D1_19 were drawn in the crossbar stream's own pick
+  functions, which the shared arbiter `cps_rr_arbiter` has replaced, so
+  they now change the matching constants of the arbiter. Only these two rows
+  were run again, and `unit.xbar` kills both.
