@@ -51,7 +51,6 @@ bind cps_ord_tc cps_ord_tc_checker #(
     .entry_head    (entry_head),
     .entry_desc    (entry_desc),
     .entry_queued  (entry_queued),
-    .older         (older),
     .entry_breached(entry_breached),
     .elig          (elig_q),
     .offer_bcast   (offer_bcast_q),

@@ -11,7 +11,7 @@ module cps_ord_tc_checker
     // QUEUE INTERFACE
     input logic                       enq_valid,
     input logic      [HEAD_IDX_W-1:0] enq_entry,
-    input cps_desc_t                  enq_desc,            // only its broadcast flag is read
+    input cps_desc_t                  enq_desc,
     input logic                       deq_valid,
     input logic      [HEAD_IDX_W-1:0] deq_entry,
     input logic      [    PORT_W-1:0] deq_egress,
@@ -23,7 +23,6 @@ module cps_ord_tc_checker
 
     // ORDERING STATE
     input logic [ENTRIES-1:0] entry_queued,
-    input logic [ENTRIES-1:0] older         [ENTRIES],
     input logic [ENTRIES-1:0] entry_breached,
 
     // OFFERS
@@ -41,59 +40,108 @@ module cps_ord_tc_checker
 
   always @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
 
+  logic check_on;
+  assign check_on = reset_seen && rst_n;
+
   // ENQUEUE AND DEQUEUE
   logic unused_desc;
   assign unused_desc = ^enq_desc;
 
   a_enq_free_entry :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      enq_valid && !enq_desc.bcast |-> !entry_queued[enq_entry[IDX_W-1:0]])
+  assert property (@(posedge clk) !check_on || !(enq_valid && !enq_desc.bcast)
+      || !entry_queued[enq_entry[IDX_W-1:0]])
   else $error("entry %0d queued again before it left", enq_entry);
 
   a_deq_queued_entry :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      deq_valid && !deq_bcast |-> entry_queued[deq_entry[IDX_W-1:0]] && entry_head[deq_entry[IDX_W-1:0]])
+  assert property (@(posedge clk) !check_on || !(deq_valid && !deq_bcast)
+      || entry_queued[deq_entry[IDX_W-1:0]] && entry_head[deq_entry[IDX_W-1:0]])
   else $error("dequeue of entry %0d that does not head a TC queue", deq_entry);
 
   a_deq_names_queue :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-      deq_valid && !deq_bcast |-> entry_desc[deq_entry[IDX_W-1:0]].egress == deq_egress
+  assert property (@(posedge clk) !check_on || !(deq_valid && !deq_bcast)
+      || entry_desc[deq_entry[IDX_W-1:0]].egress == deq_egress
       && entry_desc[deq_entry[IDX_W-1:0]].cls == deq_cls)
   else $error("dequeue of entry %0d names another queue", deq_entry);
 
-  // ORDER WITHIN A TC AT DISPATCH
-  // An entry that leaves has no older queued entry of its egress, class and TC, and a request or
-  // completion none of its egress and TC that is posted, unless the ordering table lets it pass.
-  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
-    logic [ENTRIES-1:0] same_queue;
-    logic [ENTRIES-1:0] posted_same_tc;
-    logic               may_pass;
+  // ORDER WITHIN A TC
+  // A shadow of the queued TLPs keeps, for each entry, the older TLPs of its egress and TC that it
+  // may not pass: those of its own class, and every posted one unless it is a completion with RO,
+  // or it carries IDO and no posted TLP ahead of it has its ID. A TLP leaves the sets when it is
+  // dequeued, sent or killed. The assertions are single clocked expressions so that the formal
+  // harness proves these very lines.
+  logic      [ENTRIES-1:0]              shadow_queued;
+  logic      [ENTRIES-1:0]              shadow_posted;
+  logic      [ PORT_W-1:0]              shadow_egress  [ENTRIES];
+  logic      [   TC_W-1:0]              shadow_tc      [ENTRIES];
+  cls_e                                 shadow_cls     [ENTRIES];
+  logic      [       15:0]              shadow_id      [ENTRIES];
+  logic      [ENTRIES-1:0][ENTRIES-1:0] must_wait;
+  logic      [ENTRIES-1:0]              shadow_gone;
+  logic      [ENTRIES-1:0]              shadow_left;
+  logic      [ENTRIES-1:0]              posted_ahead;
+  logic      [ENTRIES-1:0]              class_ahead;
+  logic      [ENTRIES-1:0]              id_ahead;
+  logic                                 may_pass;
+  logic      [  IDX_W-1:0]              enq_index;
+  logic      [  IDX_W-1:0]              deq_index;
+  logic                                 enq_table;
+  logic                                 deq_sent;
 
-    always_comb begin
-      for (int j = 0; j < ENTRIES; j++) begin
-        same_queue[j] = entry_queued[j] && entry_desc[j].egress == entry_desc[i].egress
-            && entry_desc[j].tc == entry_desc[i].tc && entry_desc[j].cls == entry_desc[i].cls;
-        posted_same_tc[j] = entry_queued[j] && entry_desc[j].cls == CLS_P
-            && entry_desc[j].egress == entry_desc[i].egress && entry_desc[j].tc == entry_desc[i].tc;
+  assign enq_index = enq_entry[IDX_W-1:0];
+  assign deq_index = deq_entry[IDX_W-1:0];
+  assign enq_table = enq_valid && !enq_desc.bcast;
+  assign deq_sent  = deq_valid && !deq_bcast && !deq_killed;
+
+  always_comb begin
+    shadow_gone = '0;
+    if (deq_valid && !deq_bcast) shadow_gone[deq_index] = 1'b1;
+    shadow_left = shadow_queued & ~shadow_gone;
+    for (int j = 0; j < ENTRIES; j++) begin
+      logic same_tc;
+      same_tc = shadow_left[j] && shadow_egress[j] == enq_desc.egress && shadow_tc[j] == enq_desc.tc;
+      posted_ahead[j] = same_tc && shadow_posted[j];
+      class_ahead[j] = same_tc && shadow_cls[j] == enq_desc.cls;
+      id_ahead[j] = posted_ahead[j] && shadow_id[j] == enq_desc.id;
+    end
+    may_pass = enq_desc.cls != CLS_P
+        && ((enq_desc.cls == CLS_CPL && enq_desc.ro) || (enq_desc.ido && id_ahead == '0));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shadow_queued <= '0;
+      shadow_posted <= '0;
+      must_wait     <= '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        shadow_egress[i] <= '0;
+        shadow_tc[i]     <= '0;
+        shadow_cls[i]    <= CLS_P;
+        shadow_id[i]     <= '0;
+      end
+    end else begin
+      shadow_queued <= shadow_left;
+      for (int i = 0; i < ENTRIES; i++) begin
+        must_wait[i] <= must_wait[i] & ~shadow_gone;
+      end
+      if (enq_table) begin
+        shadow_queued[enq_index] <= 1'b1;
+        shadow_posted[enq_index] <= enq_desc.cls == CLS_P;
+        shadow_egress[enq_index] <= enq_desc.egress;
+        shadow_tc[enq_index]     <= enq_desc.tc;
+        shadow_cls[enq_index]    <= enq_desc.cls;
+        shadow_id[enq_index]     <= enq_desc.id;
+        must_wait[enq_index]     <= class_ahead | (may_pass ? '0 : posted_ahead);
       end
     end
+  end
 
-    assign may_pass = (entry_desc[i].cls == CLS_CPL && entry_desc[i].ro) || entry_desc[i].ido;
+  a_tc_dispatch_order :
+  assert property (@(posedge clk) !check_on || !deq_sent || must_wait[deq_index] == '0)
+  else $error("entry %0d left ahead of an older TLP of its TC that it may not pass", deq_index);
 
-    a_tc_queue_order :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        deq_valid && !deq_bcast && deq_entry[IDX_W-1:0] == IDX_W'(i) |-> !(|(same_queue & older[i])))
-    else $error("entry %0d left ahead of an older TLP of its TC queue", i);
-
-    a_tc_posted_order :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        deq_valid && !deq_bcast && !deq_killed && deq_entry[IDX_W-1:0] == IDX_W'(i) && entry_desc[i].cls != CLS_P
-        && !may_pass |-> !(|(posted_same_tc & older[i])))
-    else $error("entry %0d passed a posted TLP of its TC", i);
-
+  for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     a_tc_after_bcast :
-    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-        deq_valid && !deq_bcast && !deq_killed && deq_entry[IDX_W-1:0] == IDX_W'(i) |-> entry_breached[i])
+    assert property (@(posedge clk) !check_on || !(deq_sent && deq_index == IDX_W'(i)) || entry_breached[i])
     else $error("entry %0d passed a broadcast", i);
   end
 
@@ -122,20 +170,26 @@ module cps_ord_tc_checker
       end
 
       a_offer_is_head :
-      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          elig[e][c] && !offer_bcast[e][c] |-> entry_queued[offer_entry[e][c]] && entry_head[offer_entry[e][c]]
+      assert property (@(posedge clk) !check_on || !(elig[e][c] && !offer_bcast[e][c])
+          || entry_queued[offer_entry[e][c]] && entry_head[offer_entry[e][c]]
           && entry_desc[offer_entry[e][c]].egress == PORT_W'(e) && entry_desc[offer_entry[e][c]].cls == cls_e'(c))
       else $error("egress %0d class %0d offers entry %0d, which heads no TC queue of it", e, c, offer_entry[e][c]);
 
+      a_tc_offer_order :
+      assert property (@(posedge clk) !check_on || !elig[e][c] || offer_bcast[e][c]
+          || must_wait[offer_entry[e][c]] == '0)
+      else $error("egress %0d class %0d offers entry %0d ahead of a TLP of its TC that it may not pass", e, c,
+                  offer_entry[e][c]);
+
       a_offer_desc :
-      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          elig[e][c] && !offer_bcast[e][c] |-> cand_desc[e][c] == entry_desc[offer_entry[e][c]])
+      assert property (@(posedge clk) !check_on || !(elig[e][c] && !offer_bcast[e][c])
+          || cand_desc[e][c] == entry_desc[offer_entry[e][c]])
       else $error("egress %0d class %0d offers a descriptor other than its head's", e, c);
 
       // An eligible offer moves to another head only after a cycle in which it was not eligible
       a_offer_changes_masked :
-      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
-          elig_q && !popped_q |-> offer_bcast[e][c] == bcast_q && (bcast_q || offer_entry[e][c] == entry_q))
+      assert property (@(posedge clk) !check_on || !(elig_q && !popped_q)
+          || offer_bcast[e][c] == bcast_q && (bcast_q || offer_entry[e][c] == entry_q))
       else $error("egress %0d class %0d changed an eligible offer without a pop", e, c);
     end
   end
