@@ -18,6 +18,8 @@ module rx_miter
     input logic            [                   NUM_TC-1:0] tc_en,
     input logic            [                NUM_PORTS-1:0] vc1_en,
     input logic            [                NUM_PORTS-1:0] fwd_block,
+    input logic            [                NUM_PORTS-1:0] serr_en,
+    input logic            [                NUM_PORTS-1:0] bridge_serr_en,
     input logic            [NUM_VC-1:0][NUM_CLS-1:0][ 1:0] ret_hdr,
     input logic            [NUM_VC-1:0][NUM_CLS-1:0][DCRD_W:0] ret_data
 );
@@ -32,6 +34,8 @@ module rx_miter
   assign route.tc_en = tc_en;
   assign route.vc1_en = vc1_en;
   assign route.fwd_block = fwd_block;
+  assign route.serr_en = serr_en;
+  assign route.bridge_serr_en = bridge_serr_en;
 
   // BOTH COPIES
   cps_ingress_if gold_ing ();
@@ -191,6 +195,8 @@ module rx_miter
     u_gold.s3_dwen == u_gate.s3_dwen &&
     u_gold.u_credit.alloc_data == u_gate.u_credit.alloc_data &&
     u_gold.u_credit.alloc_hdr == u_gate.u_credit.alloc_hdr &&
+    u_gold.u_credit.drop_data == u_gate.u_credit.drop_data &&
+    u_gold.u_credit.drop_hdr == u_gate.u_credit.drop_hdr &&
     u_gold.u_credit.free_data == u_gate.u_credit.free_data &&
     u_gold.u_credit.free_hdr == u_gate.u_credit.free_hdr &&
     u_gold.u_credit.give_data == u_gate.u_credit.give_data &&
@@ -200,6 +206,8 @@ module rx_miter
     u_gold.u_credit.held_need == u_gate.u_credit.held_need &&
     u_gold.u_credit.held_vc == u_gate.u_credit.held_vc &&
     u_gold.u_route.bus_in == u_gate.u_route.bus_in &&
+    u_gold.u_route.err_cor_passes == u_gate.u_route.err_cor_passes &&
+    u_gold.u_route.err_uncor_passes == u_gate.u_route.err_uncor_passes &&
     u_gold.u_route.bus_sec == u_gate.u_route.bus_sec &&
     u_gold.u_route.io_hit == u_gate.u_route.io_hit &&
     u_gold.u_route.mem_hit == u_gate.u_route.mem_hit &&
@@ -211,6 +219,7 @@ module rx_miter
     u_gold.u_write.event_held == u_gate.u_write.event_held &&
     u_gold.u_write.forward_held == u_gate.u_write.forward_held &&
     u_gold.u_write.kind_held == u_gate.u_write.kind_held &&
+    u_gold.u_write.silent_held == u_gate.u_write.silent_held &&
     u_gold.u_write.header_held == u_gate.u_write.header_held &&
     gold_ing.wr_valid == gate_ing.wr_valid &&
     gold_ing.wr_beat == gate_ing.wr_beat &&
