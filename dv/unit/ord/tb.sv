@@ -299,6 +299,26 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < NUM_EGRESS; e++) gnt_valid[e] = 1'b0;
+
+      // Idle queue and credit inputs, so that nothing reaches the unit from the register
+      // values the run starts with
+      voq.enq_valid    <= '0;
+      voq.deq_valid    <= '0;
+      voq.deq_bcast    <= '0;
+      voq.deq_killed   <= '0;
+      voq.tc_head      <= '0;
+      voq.tc_killed    <= '0;
+      voq.tc_stored    <= '0;
+      voq.head_valid   <= '{default: '0};
+      voq.head_stored  <= '{default: '0};
+      voq.head_killed  <= '{default: '0};
+      voq.bcast_valid  <= '{default: '0};
+      voq.bcast_pending <= '{default: '0};
+      voq.bcast_stored <= '{default: '0};
+      for (int e = 0; e < NUM_EGRESS; e++) begin
+        crd_hdr[e]  <= '0;
+        crd_data[e] <= '0;
+      end
     end else begin
       bit new_valid[NUM_EGRESS];
       int new_vc   [NUM_EGRESS];
