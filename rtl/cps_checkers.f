@@ -8,6 +8,7 @@ rtl/buf/cps_buf_free_checker.sv
 rtl/buf/cps_buf_free_bind.sv
 rtl/tx/cps_tx_checker.sv
 rtl/tx/cps_tx_bind.sv
+rtl/xbar/cps_xbar_wait_checker.sv
 rtl/xbar/cps_xbar_checker.sv
 rtl/xbar/cps_xbar_bind.sv
 rtl/tas/cps_tas_checker.sv

@@ -56,7 +56,6 @@ module cps_xbar_checker
   localparam int GRANT_GAP = 2 * NUM_EGRESS * NUM_VC * NUM_CLS;
   localparam int DRAIN_CYCLES = HOLD_CYCLES - 2 * GRANT_GAP;
   localparam int WAIT_BOUND = NUM_EGRESS * (DUE_AGE + HOLD_CYCLES);
-  localparam int WAIT_W = $clog2(WAIT_BOUND + 2);
   localparam int EGRESS_COUNT_W = $clog2(EGQ_DEPTH + 3);
 
   logic [NUM_STREAMS-1:0] strm_end;
@@ -135,37 +134,21 @@ module cps_xbar_checker
     assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
         stream_hold[stream] |-> (acc_win[stream] & ~stream_due[stream]) == '0);
 
-    // The wait of a declined head, in cycles from the first decline. The bound holds while the
-    // egress grants the stream again within GRANT_GAP cycles and the stream's queue, once it
-    // holds, opens within DRAIN_CYCLES; a wait in which either fails is not checked.
+    // The wait of a declined head, in cycles from the first decline
     for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_wait
-      logic [WAIT_W-1:0] wait_cycles;
-      logic [WAIT_W-1:0] gap_cycles;
-      logic [WAIT_W-1:0] closed_cycles;
-      logic              waiting;
-      logic              exempt;
-
-      always_ff @(posedge clk) begin
-        if (!rst_n || !src_rst_n[Ingress] || acc_win[stream][egress]) begin
-          waiting       <= 1'b0;
-          exempt        <= 1'b0;
-          wait_cycles   <= '0;
-          gap_cycles    <= '0;
-          closed_cycles <= '0;
-        end else if (waiting || granted[egress]) begin
-          waiting       <= 1'b1;
-          wait_cycles   <= wait_cycles + WAIT_W'(1);
-          gap_cycles    <= granted[egress] ? '0 : gap_cycles + WAIT_W'(1);
-          closed_cycles <= stream_hold[stream] && !stream_open[stream] ? closed_cycles + WAIT_W'(1) : '0;
-          if (gap_cycles > WAIT_W'(GRANT_GAP) || closed_cycles > WAIT_W'(DRAIN_CYCLES)) begin
-            exempt <= 1'b1;
-          end
-        end
-      end
-
-      a_bounded_wait :
-      assert property (@(posedge clk) disable iff (!reset_seen || !rst_n)
-          waiting && !exempt |-> wait_cycles <= WAIT_W'(WAIT_BOUND));
+      cps_xbar_wait_checker #(
+          .GRANT_GAP   (GRANT_GAP),
+          .DRAIN_CYCLES(DRAIN_CYCLES),
+          .WAIT_BOUND  (WAIT_BOUND)
+      ) u_wait (
+          .clk      (clk),
+          .rst_n    (rst_n),
+          .src_rst_n(src_rst_n[Ingress]),
+          .granted  (granted[egress]),
+          .accepted (acc_win[stream][egress]),
+          .hold     (stream_hold[stream]),
+          .open     (stream_open[stream])
+      );
 
       c_due_wait :
       cover property (@(posedge clk) disable iff (!reset_seen || !rst_n)

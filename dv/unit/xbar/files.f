@@ -17,6 +17,7 @@ rtl/xbar/cps_xbar_stream.sv
 rtl/xbar/cps_xbar_egress.sv
 rtl/xbar/cps_xbar_event.sv
 rtl/xbar/cps_xbar.sv
+rtl/xbar/cps_xbar_wait_checker.sv
 rtl/xbar/cps_xbar_checker.sv
 rtl/xbar/cps_xbar_bind.sv
 rtl/tas/cps_tas.sv
