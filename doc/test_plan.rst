@@ -934,11 +934,21 @@ harness        unit           property                                          
                               most one stream
 ``tx_credit``  cps_tx_credit  credits sent and not returned never exceed what the  2 pending TLPs          smtbmc, bounded,
                               partner advertised at link up                                                6 cycles
+``ord_tc``     cps_ord_tc     no TLP is offered or dispatched ahead of an older    4 entries, 2 egresses,  abc pdr, unbounded
+                              TLP of its TC that it may not pass: one of its own   2 TCs, 2 IDs, no
+                              class, or a posted one unless RO or IDO allows it    broadcasts
+                              (``cps_ord_tc_checker``), and the checker's other
+                              assertions
+``xbar_wait``  cps_xbar_stream a declined head is accepted within the bound while  1 stream, 3 egresses,   abc pdr, unbounded
+                              its egress grants it at least once in every          DUE_AGE 1, HOLD_CYCLES
+                              GRANT_GAP cycles and a held queue opens within       6, grant gap 2, drain 2
+                              DRAIN_CYCLES (``cps_xbar_wait_checker``)             (bound 23)
 ============== ============== ==================================================== ======================= ========================
 
-The whole target took 87 seconds of wall time with four jobs on our
-8-core machine, under a load of about 30 from other work. ``xbar_match`` is
-the longest at about 80 seconds, the others take under 10 seconds each.
+The whole target took 3 minutes of wall time with four jobs on our 8-core
+machine, under a load of about 45 from other work. ``xbar_match`` took 151
+seconds, ``ord_tc`` 90, ``ord_vc`` 71, ``xbar_wait`` 55, and ``buf_free``
+and ``tx_credit`` under 30 each.
 
 The harnesses keep to the units' contracts:
 
@@ -950,8 +960,18 @@ The harnesses keep to the units' contracts:
 - ``ord_vc``: a queue model stands in for the VOQ, each queue in enqueue
   order, and dequeues a head only after it has been eligible. Killed heads and
   broadcasts are left out. Since the VC1 queues are kept per TC, this harness
-  covers the VC0 unit only. The VC1 unit (``cps_ord_tc``) has no proof, and
-  its posted ordering is checked in simulation by ``cps_ord_tc_checker``.
+  covers the VC0 unit only.
+- ``ord_tc``: a queue model per egress, class and TC stands in for the VC1
+  VOQs, with heads, descriptors and kill marks shown from the cycle after
+  the enqueue, pop or nullify, as the buffer shows them. A TLP is sent only
+  after the unit has offered it, and a killed head is popped unsent once its
+  mark shows. Credits, admission and refusals are free. Broadcasts are left
+  out. The checker keeps its own record of the TLPs that each entry may not
+  pass, taken from the ordering table of the specification: the older ones
+  of its egress, TC and class, and the older posted ones of its egress and
+  TC unless it is a completion with RO, or it carries IDO and no posted TLP
+  ahead of it has its ID. A TLP killed before it is sent leaves the record.
+  At 8 entries PDR had not finished after 15 minutes.
 - ``xbar_match``: each egress's grant names one stream, as ``cps_xbar`` wires
   them, and the source reset is known a cycle ahead. Since the accept rules
   are registered, the property no longer holds in every state, so k-induction
@@ -969,13 +989,37 @@ The harnesses keep to the units' contracts:
   that advertised one header credit. K-induction at depth 3 did not finish
   within 4 minutes.
 
-The crossbar's bounded wait (an eligible head is accepted within 5,120 cycles
-on the small build, given in the interface document under "Ordering") is
-asserted by ``cps_xbar_checker`` in simulation but not proved.
-The bound depends on the grants of every egress arbiter, so a proof needs the
-whole ``cps_xbar`` with a rule on how often each egress grants, and a bounded
-run cannot reach 5,120 cycles. An unbounded proof at a reduced age limit was
-not attempted.
+- ``xbar_wait``: one ``cps_xbar_stream`` with the lines of
+  ``cps_xbar_wait_checker`` for each of three egresses, the same lines that
+  ``cps_xbar_checker`` binds for every stream and egress in simulation. The
+  grants of the three egresses are free, so they stand for every egress
+  arbiter. An egress grants only an eligible head, the head stays eligible
+  while it waits, since the bound is stated for a TLP that may leave, and
+  the buffer streams only TLPs that the crossbar accepted. The egress state,
+  the stream's beats, the input register's takes and cuts and the source
+  reset are free. Other streams do not enter, because each egress's grant
+  names one stream. The ages are scaled down to keep the proof short, and
+  the drain is the checker's formula, ``HOLD_CYCLES - 2 * GRANT_GAP``.
+
+The bound proved is ``K * (DUE_AGE + HOLD_CYCLES) + K - 1`` for ``K``
+waiting egresses, not the checker's ``K * (DUE_AGE + HOLD_CYCLES)``. The
+stream ends a turn in the cycle in which its age reaches ``DUE_AGE +
+HOLD_CYCLES``, so a turn lasts one cycle longer than the formula gives, and
+a head that waits through the turns of the other egresses is late by one
+cycle for each. With two egresses PDR finds a wait of 15 cycles where the
+formula gives 14, and with three a wait of 23 where it gives 21. It proves
+15 and 23. By the same count a
+full-size wait can reach 5,124 cycles in the small build and 9,224 in the
+large one, against 5,120 and 9,216 in the specification. No full-size case
+was run. The simulation checker keeps the
+specification's figure.
+
+The proof also changed the checker in three places, each a rule it had
+applied later than the specification states it. A grant gap now counts as
+broken when the egress has not granted in GRANT_GAP cycles, where the
+checker had let GRANT_GAP + 1 pass. A wait is exempt from the cycle in
+which a rule fails, not from the cycle after. A source reset ends a wait
+without checking it, since no accept can follow in that cycle.
 
 Mutation testing
 ----------------
@@ -1004,22 +1048,24 @@ waived, and ``make mutants`` refuses a third.
 The scheduler and crossbar rewrites removed the lines of D1_13, D1_20 and
 D1_28, and the VC1 queues per TC removed that of D1_12, so those rows left
 the table. The third draw (``D3_01`` to ``D3_04``, two in control logic)
-brought it back to 30 rows. ``make mutants`` on the tree of this release
-kills 24 rows (D3_02 by ``flush_stall`` and D3_04 by ``sched_tc_guard``,
-which the unit tests drawn for them do not catch), and every killed row is in
-CI. Six survive. Two are waived, D2_03 is proved equivalent again on this
-RTL, the proofs of D1_09 and D1_27 (which closed on the RTL before this
-change) no longer close, and D3_01 has no test yet:
+brought it back to 30 rows. ``make mutants`` on this tree kills 24 rows
+(D3_02 by ``flush_stall`` and D3_04 by ``sched_tc_guard``, which the unit
+tests drawn for them do not catch), and every killed row is in CI. Six
+survive. Two are waived, three are proved equivalent, and D3_01 has no test
+yet:
 
 ====== ================== ====================================================
 row    outcome            reason
 ====== ================== ====================================================
-D1_09  proof open         miter of ``cps_rx`` and its copy, small build;
-                          on this RTL the base case fails at depth 3, not
-                          yet diagnosed
-D1_27  proof open         miter of ``cps_buf_stream`` and its copy, small
-                          build; on this RTL the proof did not finish in
-                          15 minutes
+D1_09  proved equivalent  miter of ``cps_rx`` and its copy, small build,
+                          k-induction at depth 1; the route stage loads the
+                          fields of the TLP in the decode register, which
+                          changes only with a valid first beat, so a load by
+                          an idle first-beat flag repeats the value held
+D1_27  proved equivalent  PDR on the mutant copy of ``cps_buf_stream``, small
+                          build: the sequencer and the TLP free, the only
+                          readers of a slot's release flag, read it only
+                          after a pop has written it since the last reset
 D2_03  proved equivalent  eqy on every single-port RAM of each build, as the
                           line serves only RAMs deeper than one macro row,
                           which neither build has
@@ -1027,12 +1073,48 @@ D1_08  waived             the line only changes an elaboration check that
                           both builds pass either way
 D1_30  waived             a reset value of the routing copy that no request
                           can read
-D3_01  survives           the change marks every accepted TLP as not stored
-                          when the guard band counts a stream's busy time, so
-                          the guard only gets more careful; a test that a
-                          stored TLP accepted behind a long one still starts
-                          before a slot it fits is not written
+D3_01  survives           see below
 ====== ================== ====================================================
+
+The D1_09 miter had fallen behind the receive unit. It did not drive the
+SERR# enables that the routing copy gained, and its state match left out
+the two SERR# pass flags of the route stage, the discard flags of the
+credit unit and the write stage's flag for TLPs of a contained port, so the
+copies could start apart and the base case failed. With those added the
+proof closes. The D1_27 proof no longer compares the two copies, whose data
+paths kept PDR from finishing. It shows on the mutant alone that no read of
+a release flag comes before a write since reset, so the flag's reset value
+never reaches an output or another register.
+
+D3_01 changes when a TLP is granted, not whether the schedule holds. The
+scheduler's copy of each read stream then takes every TLP the stream holds
+as not stored at its grant, so while the stream holds any TLP the guard band
+gives each candidate of that ingress and VC a stream term of at least
+``W = floor(GUARD_WINDOW * LINK_RATE / 256)``. A candidate that fits before
+the next protected slot by the specified terms, but not with ``W``, waits
+until the stream is empty, and a TLP of another ingress can take its place.
+The case below shows this at the pins. It is not yet a test:
+
+- Setup, small build: VC1 enabled on ports 0, 2 and 3, with TC 1 mapped to
+  VC1. Egress 2 runs a schedule with ENABLE set, GUARD_WINDOW of 1000 ns
+  (``W`` is 7,875 bytes at the reset LINK_RATE) and a table of two entries:
+  a protected slot of 2000 ns naming ingress 3 and TC 7, which no TLP uses,
+  then a shared slot of 400 ns.
+- Stimulus: during a protected slot of egress 2, port 0 sends a 4-byte VC1
+  TC1 memory write G to port 2 and port 1 sends a 4-byte VC0 memory write H
+  to port 2. Both wait for the slot to end. Port 0 has also sent a 512-byte
+  VC1 TC1 memory write V to port 3, which waits fully stored because port
+  3's partner shows no VC1 posted data credit. The partner then raises that
+  credit so that V is accepted 20 to 40 ns before the protected slot ends,
+  and V's 33 beats are still leaving port 0's VC1 read stream when it ends.
+- Required: at port 2's TX pins G starts before H, and both start before the
+  next protected slot. In the shared slot VC1 goes before VC0, and G may be
+  granted as soon as no slot covers the guard time, since its term ``A`` is
+  the stream term of about 70 beats (about 1,100 bytes, V being stored at
+  its grant) against about 3,000 bytes of link time to the next slot.
+  H, granted behind G, waits for it at the egress.
+- The mutant holds G until V has left the stream, because it needs ``W``
+  before the next slot, so H is granted first and starts first.
 
 Row D1_05 (crossbar stream) is killed by the round-robin case of the
 crossbar unit test. D1_21 (AER severity) is killed by ``cfg_func``, which passes on the

@@ -96,8 +96,8 @@ time of each step. The file lists are `rtl/cps_large.f` and
 | tests | unit and top-level tests against the reference model, with every checker's assertions | `make test` |
 | Verilator runs | every top-level and unit test under Verilator, each testbench built once per build | `make coverage` |
 | coverage | line and branch coverage of the RTL over all tests of a build (target 90 %), and the test plan's cover points | `make coverage` |
-| formal | free-list ownership (4 indices, unbounded), posted ordering of a VC0 ordering unit (2 entries, 2 egresses, unbounded), one stream per egress and one egress per stream (2 streams, unbounded), partner credits never overrun (bounded, 6 cycles) | `make formal` |
-| mutants | 30 one-line faults of the mutant table, each against its test | `make mutants` |
+| formal | free-list ownership (4 indices, unbounded), posted ordering of a VC0 ordering unit (2 entries, 2 egresses, unbounded), order within a TC of the VC1 ordering unit (4 entries, 2 egresses, 2 TCs, no broadcasts, unbounded), one stream per egress and one egress per stream (2 streams, unbounded), bounded wait at a crossbar stream (3 egresses, scaled ages, unbounded, one cycle per other egress above the specified formula), partner credits never overrun (bounded, 6 cycles) | `make formal` |
+| mutants | 30 one-line faults of the mutant table, each against its test, and equivalence proofs of the survivors that have one | `make mutants`, `dv/mutants/prove.py` |
 
 Exclusions from coverage are listed with their reasons in
 `dv/coverage/exclusions.tsv`. Each proved property is also a concurrent
@@ -288,30 +288,43 @@ fail `make test`. The list below also holds what is not built or not run.
 - Under Verilator, `$assertoff` ignores its scope, so `par_ram` switches off
   every assertion of the design, not only the corrupted port's buffer
   checker, while a corrupted word is held.
-- Formal proofs run at small sizes only (see Checks). The VC1 ordering unit
-  per TC (`cps_ord_tc`) has no proof and is covered by its own checker in
-  simulation. The crossbar's bound on the wait of a declined head is
-  asserted in simulation but not proved, because it depends on every
-  egress's grants. The credit proof is bounded to 6 cycles.
+- Formal proofs run at small sizes only (see Checks). `make formal` took 3
+  minutes with four jobs under a load of about 45. The VC1 ordering unit
+  is proved at 4 entries without broadcasts; at 8 entries PDR had not
+  finished after 15 minutes, and its broadcast ordering is checked in
+  simulation only. The credit proof is bounded to 6 cycles.
+- Bounded wait: the crossbar stream ends the turn of a waiting egress in
+  the cycle in which its age reaches `DUE_AGE + HOLD_CYCLES`, one cycle
+  later than the specification's formula allows for, so a head that waits
+  through the turns of the other egresses can be accepted one cycle late
+  for each (listed as `target.bounded_wait`). The proof finds such waits at
+  small sizes and proves the bound with that cycle added. By the same count
+  a wait at full size can reach 5,124 cycles in the small build and 9,224
+  in the large one, against 5,120 and 9,216 in the specification; no
+  full-size case was run. The crossbar checker still asserts the specified
+  figure, and the RTL is unchanged here.
 - Coverage (`make coverage`): the top-level tests of the small build under
   Verilator reach 90.2 % of the RTL's lines and 90.6 % of its branches
   (coverage data of all 68 tests; the unit tests add to it). 66 of the 68
   run clean there. `flush_isolate` fails as in the simulator, and
   `bounded_wait` failed because the grants it watches were not public to
-  VPI in that build (now marked, not run again). Of the unit tests under
-  Verilator, `ord` fails at its eighth cycle on the VC1 TC checker (a
-  dequeue of an entry that does not head a TC queue) from Verilator's
-  random initial values, and passes in the simulator; this is not
-  diagnosed. The cover point `egress_full` was not hit. The large build
-  under Verilator had not been run to the end when this tree was handed
-  over, so `coverage.large` is listed as a known issue.
+  VPI in that build (now marked, not run again). The unit test `ord` failed
+  under Verilator at its eighth cycle on the VC1 TC checker (a dequeue of
+  an entry that does not head a TC queue), because its testbench left the
+  queue inputs undriven during reset and the checker read Verilator's
+  random start values in the first cycle out of reset. The testbench now
+  drives them idle during reset, and `ord` passes under Verilator (small
+  build, seed 1) and in the simulator (both builds). The cover point
+  `egress_full` was not hit. The large build under Verilator had not been
+  run to the end when this tree was handed over, so `coverage.large` is
+  listed as a known issue.
 - Mutants: the table has 30 rows after the third draw (rows whose lines the
   rewrites removed left it, and four were drawn in their place). `make
   mutants` on this tree kills 24, and every killed row is in CI. Six
   survive. D1_08 and D1_30 are waived (reasons in `dv/mutants/waivers.tsv`),
-  and D2_03 is proved equivalent again on this RTL (`dv/mutants/prove.py`).
-  The equivalence proofs of D1_09 and D1_27 no longer close on this RTL: the
-  `cps_rx` miter fails its base case at depth 3 (not diagnosed: the
-  mutant may now be observable, or the miter's state match out of date),
-  and the `cps_buf_stream` proof did not finish in 15 minutes. D3_01 has no test that kills it yet (see the
-  test plan).
+  and D1_09, D1_27 and D2_03 are proved equivalent (`dv/mutants/prove.py`).
+  The `cps_rx` miter of D1_09 had fallen behind the unit's new SERR#
+  registers and now closes, and D1_27 is decided by a PDR proof on the
+  mutant that no slot's release flag is read before it is written. D3_01
+  changes only when a TLP is granted, never whether the schedule holds,
+  and no test kills it yet. The test plan gives a case that does.
