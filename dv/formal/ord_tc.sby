@@ -6,7 +6,7 @@ timeout 1800
 abc pdr
 
 [script]
-read_slang -D CPS_BUILD_SMALL -G ENTRIES=4 --top formal_ord_tc cps_pkg.sv cps_ord_tc.sv cps_ord_tc_checker.sv ord_tc.sv
+read_slang -D CPS_BUILD_SMALL -G ENTRIES=4 -G BCAST=0 --top formal_ord_tc cps_pkg.sv cps_ord_tc.sv cps_ord_tc_checker.sv ord_tc.sv
 prep -top formal_ord_tc
 
 [files]

@@ -1,14 +1,16 @@
-// Proof harness of the VC1 ordering unit, with a model of its TC queues and its bound checker.
+// Proof harness of the VC1 ordering unit, with a model of its TC and broadcast queues and its bound checker.
 module formal_ord_tc
   import cps_pkg::*;
 #(
     parameter  int ENTRIES = 4,
+    parameter  bit BCAST   = 1'b1,  // broadcasts enter, to every downstream port
     localparam int IDX_W   = $clog2(ENTRIES)
 ) (
     input logic clk,
 
-    // ENQUEUE REQUEST, to egress 0 or 1 and TC 0 or 1
+    // ENQUEUE REQUEST, to egress 1 or 2 and TC 0 or 1, or a broadcast
     input logic             enq_req,
+    input logic             enq_bcast,
     input logic [IDX_W-1:0] enq_slot,
     input logic             enq_egress,
     input cls_e             enq_cls,
@@ -22,6 +24,9 @@ module formal_ord_tc
     input logic             deq_req,
     input logic [IDX_W-1:0] deq_slot,
     input logic             deq_kill,
+    input logic             deq_copy,         // a copy of the head broadcast instead
+    input logic [      1:0] deq_copy_egress,
+    input logic             bcast_stored_in,
     input logic             kill_req,
     input logic [IDX_W-1:0] kill_slot,
     input logic [ENTRIES-1:0] stored_in,
@@ -58,7 +63,7 @@ module formal_ord_tc
                                           input logic ido, input logic id, input logic credits);
     cps_desc_t desc;
     desc              = '0;
-    desc.egress       = PORT_W'(egress);
+    desc.egress       = PORT_W'(egress) + PORT_W'(1);
     desc.vc           = 1'b1;
     desc.cls          = cls;
     desc.tc           = TC_W'(tc);
@@ -66,6 +71,17 @@ module formal_ord_tc
     desc.ido          = ido;
     desc.id           = 16'(id);
     desc.data_credits = DCRD_W'(credits);
+    return desc;
+  endfunction
+
+  function automatic cps_desc_t make_bcast(input logic tc, input logic credits);
+    cps_desc_t desc;
+    desc              = '0;
+    desc.vc           = 1'b1;
+    desc.cls          = CLS_P;
+    desc.tc           = TC_W'(tc);
+    desc.data_credits = DCRD_W'(credits);
+    desc.bcast        = 1'b1;
     return desc;
   endfunction
 
@@ -88,16 +104,87 @@ module formal_ord_tc
 
   cps_desc_t enq_desc;
   logic      enq_valid;
+  logic      enq_table;
+  logic      enq_queue;
   logic      deq_valid;
+  logic      deq_table;
   logic      deq_killed;
+  logic      deq_bcast;
 
-  assign enq_desc = make_desc(enq_egress, enq_cls, enq_tc, enq_ro, enq_ido, enq_id, enq_credits);
-  assign enq_valid = rst_n && enq_req && !queued[enq_slot] && enq_cls != 2'd3;
-  assign deq_killed = deq_kill;
-  assign deq_valid = rst_n && deq_req && queued[deq_slot] && entry_head[deq_slot]
+  // BROADCAST QUEUE MODEL
+  // Two broadcasts at most, each copied to every downstream port. A copy is sent only after the
+  // unit has offered it, and the broadcast retires with its last copy.
+  localparam logic [NUM_EGRESS-1:0] TARGETS = NUM_EGRESS'((1 << NUM_PORTS) - 2);
+
+  logic [           1:0] bcast_count;
+  logic [           1:0] bcast_tc;  // of the head and the second
+  logic [           1:0] bcast_credits;
+  logic [NUM_EGRESS-1:0] bcast_pending;
+  logic [NUM_EGRESS-1:0] bcast_offered;
+  logic                  bcast_valid;
+  cps_desc_t             bcast_desc;
+  logic [    PORT_W-1:0] copy_egress;
+  logic                  bcast_retire;
+  logic                  room;
+
+  assign bcast_valid = bcast_count != '0;
+  assign bcast_desc = make_bcast(bcast_tc[0], bcast_credits[0]);
+  assign copy_egress = PORT_W'(deq_copy_egress);
+
+  assign enq_desc = BCAST && enq_bcast ? make_bcast(enq_tc, enq_credits)
+                              : make_desc(enq_egress, enq_cls, enq_tc, enq_ro, enq_ido, enq_id, enq_credits);
+
+  // A broadcast takes a head entry of the store as any TLP does, so the unit's counters never
+  // see more TLPs than entries
+  assign room = $countones(queued) + int'(bcast_count) < ENTRIES;
+  assign enq_table = rst_n && enq_req && !(BCAST && enq_bcast) && !queued[enq_slot] && enq_cls != 2'd3 && room;
+  assign enq_queue = BCAST && rst_n && enq_req && enq_bcast && bcast_count != 2'd2 && room;
+  assign enq_valid = enq_table || enq_queue;
+
+  assign deq_table = rst_n && deq_req && !deq_copy && queued[deq_slot] && entry_head[deq_slot]
       && (deq_kill ? killed[deq_slot] : offered[deq_slot]);
+  assign deq_bcast = rst_n && deq_req && deq_copy && bcast_valid && bcast_pending[copy_egress]
+      && bcast_offered[copy_egress];
+  assign deq_valid = deq_table || deq_bcast;
+  assign deq_killed = deq_table && deq_kill;
+  assign bcast_retire = deq_bcast && (bcast_pending & ~(NUM_EGRESS'(1) << copy_egress)) == '0;
 
   logic elig[NUM_EGRESS][NUM_CLS];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bcast_count   <= '0;
+      bcast_tc      <= '0;
+      bcast_credits <= '0;
+      bcast_pending <= '0;
+      bcast_offered <= '0;
+    end else begin
+      for (int e = 0; e < NUM_EGRESS; e++) begin
+        if (elig[e][CLS_P] && u_tc.offer_bcast_q[e][CLS_P]) bcast_offered[e] <= 1'b1;
+      end
+      if (deq_bcast) begin
+        bcast_pending[copy_egress] <= 1'b0;
+      end
+      if (bcast_retire) begin
+        bcast_tc[0]      <= bcast_tc[1];
+        bcast_credits[0] <= bcast_credits[1];
+        bcast_pending    <= bcast_count == 2'd2 ? TARGETS : '0;
+        bcast_offered    <= '0;
+      end
+      if (enq_queue) begin
+        if (bcast_count == '0 || (bcast_count == 2'd1 && bcast_retire)) begin
+          bcast_tc[0]      <= enq_tc;
+          bcast_credits[0] <= enq_credits;
+          bcast_pending    <= TARGETS;
+          bcast_offered    <= '0;
+        end else begin
+          bcast_tc[1]      <= enq_tc;
+          bcast_credits[1] <= enq_credits;
+        end
+      end
+      bcast_count <= bcast_count + 2'(enq_queue) - 2'(bcast_retire);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -123,10 +210,10 @@ module formal_ord_tc
       if (kill_req && queued[kill_slot]) begin
         killed[kill_slot] <= 1'b1;
       end
-      if (deq_valid) begin
+      if (deq_table) begin
         queued[deq_slot] <= 1'b0;
       end
-      if (enq_valid) begin
+      if (enq_table) begin
         queued[enq_slot] <= 1'b1;
         killed[enq_slot] <= 1'b0;
         offered[enq_slot] <= 1'b0;
@@ -151,7 +238,7 @@ module formal_ord_tc
 
   cps_ord_tc #(
       .ENTRIES (ENTRIES),
-      .BCAST_EN(1'b0)
+      .BCAST_EN(BCAST)
   ) u_tc (
       .clk          (clk),
       .rst_n        (rst_n),
@@ -160,18 +247,18 @@ module formal_ord_tc
       .enq_desc     (enq_desc),
       .deq_valid    (deq_valid),
       .deq_entry    (HEAD_IDX_W'(deq_slot)),
-      .deq_egress   (PORT_W'(slot_egress[deq_slot])),
-      .deq_cls      (slot_cls[deq_slot]),
-      .deq_bcast    (1'b0),
+      .deq_egress   (deq_bcast ? copy_egress : PORT_W'(slot_egress[deq_slot]) + PORT_W'(1)),
+      .deq_cls      (deq_bcast ? CLS_P : slot_cls[deq_slot]),
+      .deq_bcast    (deq_bcast),
       .deq_killed   (deq_killed),
       .entry_head   (entry_head),
       .entry_desc   (entry_desc),
       .entry_stored (stored_in),
       .entry_killed (killed),
-      .bcast_valid  (1'b0),
-      .bcast_desc   ('0),
-      .bcast_pending('0),
-      .bcast_stored (1'b0),
+      .bcast_valid  (bcast_valid),
+      .bcast_desc   (bcast_desc),
+      .bcast_pending(bcast_pending),
+      .bcast_stored (bcast_valid && bcast_stored_in),
       .hdr_ok       (hdr_ok),
       .data_avail   (data_avail),
       .admit        (admit),
@@ -191,12 +278,13 @@ module formal_ord_tc
       .enq_desc      (enq_desc),
       .deq_valid     (deq_valid),
       .deq_entry     (HEAD_IDX_W'(deq_slot)),
-      .deq_egress    (PORT_W'(slot_egress[deq_slot])),
-      .deq_cls       (slot_cls[deq_slot]),
-      .deq_bcast     (1'b0),
+      .deq_egress    (deq_bcast ? copy_egress : PORT_W'(slot_egress[deq_slot]) + PORT_W'(1)),
+      .deq_cls       (deq_bcast ? CLS_P : slot_cls[deq_slot]),
+      .deq_bcast     (deq_bcast),
       .deq_killed    (deq_killed),
       .entry_head    (entry_head),
       .entry_desc    (entry_desc),
+      .bcast_pending (bcast_pending),
       .entry_queued  (u_tc.entry_queued),
       .entry_breached(u_tc.entry_breached),
       .elig          (u_tc.elig_q),

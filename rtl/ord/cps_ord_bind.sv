@@ -50,6 +50,7 @@ bind cps_ord_tc cps_ord_tc_checker #(
     .deq_killed    (deq_killed),
     .entry_head    (entry_head),
     .entry_desc    (entry_desc),
+    .bcast_pending (bcast_pending),
     .entry_queued  (entry_queued),
     .entry_breached(entry_breached),
     .elig          (elig_q),

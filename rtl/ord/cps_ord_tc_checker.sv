@@ -2,8 +2,9 @@
 module cps_ord_tc_checker
   import cps_pkg::*;
 #(
-    parameter int ENTRIES = HEAD_ENTRIES_VC1,
-    parameter int IDX_W   = $clog2(ENTRIES)
+    parameter int                    ENTRIES = HEAD_ENTRIES_VC1,
+    parameter int                    IDX_W   = $clog2(ENTRIES),
+    parameter logic [NUM_EGRESS-1:0] TARGETS = NUM_EGRESS'((1 << NUM_PORTS) - 2)  // downstream ports
 ) (
     input logic clk,
     input logic rst_n,
@@ -20,6 +21,7 @@ module cps_ord_tc_checker
     input logic                       deq_killed,
     input logic      [   ENTRIES-1:0] entry_head,
     input cps_desc_t                  entry_desc[ENTRIES],
+    input logic      [NUM_EGRESS-1:0] bcast_pending,
 
     // ORDERING STATE
     input logic [ENTRIES-1:0] entry_queued,
@@ -139,6 +141,66 @@ module cps_ord_tc_checker
   assert property (@(posedge clk) !check_on || !deq_sent || must_wait[deq_index] == '0)
   else $error("entry %0d left ahead of an older TLP of its TC that it may not pass", deq_index);
 
+  // ORDER AGAINST BROADCASTS
+  // Broadcasts leave in their queue's order, so each entry counts the broadcasts queued before it
+  // that have not yet retired. A copy of the head broadcast to a port must not pass a posted TLP
+  // queued there before the broadcast, and a TLP to a downstream port must not pass a broadcast
+  // queued before it whose copy to that port has not left.
+  localparam int BCNT_W = IDX_W + 2;
+
+  logic [BCNT_W-1:0]  bcast_enqueued;
+  logic [BCNT_W-1:0]  bcast_retired;
+  logic [BCNT_W-1:0]  bcast_queued;  // after this cycle's retire
+  logic [BCNT_W-1:0]  shadow_bcasts [ENTRIES];  // broadcasts queued before the entry, not retired
+  logic               bcast_retire;
+  logic [ENTRIES-1:0] bcast_ahead;  // a broadcast queued before the entry still owes its port a copy
+  logic [ENTRIES-1:0] posted_before;  // a posted entry queued before the head broadcast
+
+  assign bcast_retire = deq_valid && deq_bcast
+      && (deq_killed || (bcast_pending & ~(NUM_EGRESS'(1) << deq_egress)) == '0);
+  assign bcast_queued = bcast_enqueued - bcast_retired - BCNT_W'(bcast_retire);
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      bcast_ahead[i] = TARGETS[shadow_egress[i]] && (shadow_bcasts[i] >= BCNT_W'(2)
+          || (shadow_bcasts[i] == BCNT_W'(1) && bcast_pending[shadow_egress[i]]));
+      posted_before[i] = shadow_queued[i] && shadow_posted[i] && shadow_bcasts[i] == '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      bcast_enqueued <= '0;
+      bcast_retired  <= '0;
+      for (int i = 0; i < ENTRIES; i++) begin
+        shadow_bcasts[i] <= '0;
+      end
+    end else begin
+      if (enq_valid && enq_desc.bcast) bcast_enqueued <= bcast_enqueued + BCNT_W'(1);
+      if (bcast_retire) bcast_retired <= bcast_retired + BCNT_W'(1);
+      for (int i = 0; i < ENTRIES; i++) begin
+        if (bcast_retire && shadow_bcasts[i] != '0) shadow_bcasts[i] <= shadow_bcasts[i] - BCNT_W'(1);
+      end
+      if (enq_table) shadow_bcasts[enq_index] <= bcast_queued;
+    end
+  end
+
+  a_tc_dispatch_after_bcast :
+  assert property (@(posedge clk) !check_on || !deq_sent || !bcast_ahead[deq_index])
+  else $error("entry %0d left ahead of a broadcast queued before it", deq_index);
+
+  logic [ENTRIES-1:0] copy_blocked;
+
+  always_comb begin
+    for (int i = 0; i < ENTRIES; i++) begin
+      copy_blocked[i] = posted_before[i] && shadow_egress[i] == deq_egress;
+    end
+  end
+
+  a_bcast_copy_order :
+  assert property (@(posedge clk) !check_on || !(deq_valid && deq_bcast && !deq_killed) || copy_blocked == '0)
+  else $error("broadcast copy to egress %0d left ahead of a posted TLP queued there before it", deq_egress);
+
   for (genvar i = 0; i < ENTRIES; i++) begin : g_entry
     a_tc_after_bcast :
     assert property (@(posedge clk) !check_on || !(deq_sent && deq_index == IDX_W'(i)) || entry_breached[i])
@@ -180,6 +242,24 @@ module cps_ord_tc_checker
           || must_wait[offer_entry[e][c]] == '0)
       else $error("egress %0d class %0d offers entry %0d ahead of a TLP of its TC that it may not pass", e, c,
                   offer_entry[e][c]);
+
+      logic [ENTRIES-1:0] posted_here;
+
+      always_comb begin
+        for (int i = 0; i < ENTRIES; i++) begin
+          posted_here[i] = posted_before[i] && shadow_egress[i] == PORT_W'(e);
+        end
+      end
+
+      a_tc_offer_after_bcast :
+      assert property (@(posedge clk) !check_on || !elig[e][c] || offer_bcast[e][c]
+          || !bcast_ahead[offer_entry[e][c]])
+      else $error("egress %0d class %0d offers entry %0d ahead of a broadcast queued before it", e, c,
+                  offer_entry[e][c]);
+
+      a_bcast_offer_order :
+      assert property (@(posedge clk) !check_on || !elig[e][c] || !offer_bcast[e][c] || posted_here == '0)
+      else $error("egress %0d offers a broadcast copy ahead of a posted TLP queued there before it", e);
 
       a_offer_desc :
       assert property (@(posedge clk) !check_on || !(elig[e][c] && !offer_bcast[e][c])
