@@ -151,7 +151,9 @@ vlt-cover: vlt-unit $(addprefix $(VLT_RESULTS)/vlt.,$(addsuffix .result,$(TOP_TE
 
 # FORMAL
 # Each proof has its own folder; an undecided or failed proof fails the target
-FORMAL_PROOFS := $(basename $(notdir $(wildcard dv/formal/*.sby)))
+# The longest proofs start first, so that four jobs end close together.
+FORMAL_LONG := xbar_match ord_tc_bcast ord_tc
+FORMAL_PROOFS := $(FORMAL_LONG) $(filter-out $(FORMAL_LONG),$(basename $(notdir $(wildcard dv/formal/*.sby))))
 FORMAL_DIR := build/formal
 
 .PHONY: formal
