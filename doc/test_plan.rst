@@ -921,34 +921,38 @@ beside them, at small sizes set through parameters. Only a proof that sby
 ends with PASS counts. A failed or undecided proof, or one that passes its
 30-minute limit, fails the target.
 
-============== ============== ==================================================== ======================= ========================
-harness        unit           property                                             size                    engine and result
-============== ============== ==================================================== ======================= ========================
-``buf_free``   cps_buf_free   every index is on the free list or held by one user  4 indices, 2 returns,   abc pdr, unbounded
-                              (``cps_buf_free_checker``)                           rewind
-``ord_vc``     cps_ord_vc     no request or completion is eligible or dispatched   2 entries, 2 egresses,  abc pdr, unbounded
-                              ahead of an older posted TLP of its TC that it may   no broadcasts
-                              not pass (``cps_ord_pass_checker``)
-``xbar_match`` cps_xbar_stream each stream accepts at most one egress, only one    2 streams, small build  abc pdr, unbounded
-                              that granted it, and each egress is accepted by at
-                              most one stream
-``tx_credit``  cps_tx_credit  credits sent and not returned never exceed what the  2 pending TLPs          smtbmc, bounded,
-                              partner advertised at link up                                                6 cycles
-``ord_tc``     cps_ord_tc     no TLP is offered or dispatched ahead of an older    4 entries, 2 egresses,  abc pdr, unbounded
-                              TLP of its TC that it may not pass: one of its own   2 TCs, 2 IDs, no
-                              class, or a posted one unless RO or IDO allows it    broadcasts
-                              (``cps_ord_tc_checker``), and the checker's other
-                              assertions
-``xbar_wait``  cps_xbar_stream a declined head is accepted within the bound while  1 stream, 3 egresses,   abc pdr, unbounded
-                              its egress grants it at least once in every          DUE_AGE 1, HOLD_CYCLES
-                              GRANT_GAP cycles and a held queue opens within       6, grant gap 2, drain 2
-                              DRAIN_CYCLES (``cps_xbar_wait_checker``)             (bound 23)
-============== ============== ==================================================== ======================= ========================
+================ ============== ==================================================== ======================= ========================
+harness          unit           property                                             size                    engine and result
+================ ============== ==================================================== ======================= ========================
+``buf_free``     cps_buf_free   every index is on the free list or held by one user  4 indices, 2 returns,   abc pdr, unbounded
+                                (``cps_buf_free_checker``)                           rewind
+``ord_vc``       cps_ord_vc     no request or completion is eligible or dispatched   2 entries, 2 egresses,  abc pdr, unbounded
+                                ahead of an older posted TLP of its TC that it may   no broadcasts
+                                not pass (``cps_ord_pass_checker``)
+``xbar_match``   cps_xbar_stream each stream accepts at most one egress, only one    2 streams, small build  abc pdr, unbounded
+                                that granted it, and each egress is accepted by at
+                                most one stream
+``tx_credit``    cps_tx_credit  credits sent and not returned never exceed what the  2 pending TLPs          smtbmc, bounded,
+                                partner advertised at link up                                                6 cycles
+``ord_tc``       cps_ord_tc     no TLP is offered or dispatched ahead of an older    4 entries, 2 egresses,  abc pdr, unbounded
+                                TLP of its TC that it may not pass: one of its own   2 TCs, 2 IDs, no
+                                class, or a posted one unless RO or IDO allows it    broadcasts
+                                (``cps_ord_tc_checker``), and the checker's other
+                                assertions
+``ord_tc_bcast`` cps_ord_tc     the same, and no TLP to a downstream port passes a   2 entries, 2 egresses,  abc pdr, unbounded
+                                broadcast queued before it, nor a broadcast copy a   2 TCs, 2 IDs, 2
+                                posted TLP queued before it                          broadcasts
+``xbar_wait``    cps_xbar_stream a declined head is accepted within the bound while  1 stream, 3 egresses,   abc pdr, unbounded
+                                its egress grants it at least once in every          DUE_AGE 1, HOLD_CYCLES
+                                GRANT_GAP cycles and a held queue opens within       6, grant gap 2, drain 2
+                                DRAIN_CYCLES (``cps_xbar_wait_checker``)             (bound 23)
+================ ============== ==================================================== ======================= ========================
 
-The whole target took 3 minutes of wall time with four jobs on our 8-core
-machine, under a load of about 45 from other work. ``xbar_match`` took 151
-seconds, ``ord_tc`` 90, ``ord_vc`` 71, ``xbar_wait`` 55, and ``buf_free``
-and ``tx_credit`` under 30 each.
+The whole target took 2 minutes 42 seconds of wall time with four jobs on
+our 8-core machine, under a load of about 40 from other work. The longest
+proofs start first: ``xbar_match`` took 160 seconds, ``ord_tc_bcast`` 130,
+``ord_tc`` 87, ``ord_vc`` 45, ``xbar_wait`` 43, and ``buf_free`` and
+``tx_credit`` under 15 each.
 
 The harnesses keep to the units' contracts:
 
@@ -965,13 +969,18 @@ The harnesses keep to the units' contracts:
   VOQs, with heads, descriptors and kill marks shown from the cycle after
   the enqueue, pop or nullify, as the buffer shows them. A TLP is sent only
   after the unit has offered it, and a killed head is popped unsent once its
-  mark shows. Credits, admission and refusals are free. Broadcasts are left
-  out. The checker keeps its own record of the TLPs that each entry may not
-  pass, taken from the ordering table of the specification: the older ones
-  of its egress, TC and class, and the older posted ones of its egress and
-  TC unless it is a completion with RO, or it carries IDO and no posted TLP
-  ahead of it has its ID. A TLP killed before it is sent leaves the record.
-  At 8 entries PDR had not finished after 15 minutes.
+  mark shows. Credits, admission and refusals are free. The checker keeps
+  its own record of the TLPs that each entry may not pass, taken from the
+  ordering table of the specification: the older ones of its egress, TC and
+  class, and the older posted ones of its egress and TC unless it is a
+  completion with RO, or it carries IDO and no posted TLP ahead of it has
+  its ID. A TLP killed before it is sent leaves the record. For broadcasts
+  it counts, for each entry, the broadcasts queued before it that have not
+  retired. In ``ord_tc_bcast`` a queue of two broadcasts, each copied to
+  every downstream port, sends a copy only after the unit has offered it,
+  and a broadcast takes a head entry as any TLP does. Killed broadcasts are
+  left out. At 8 entries without broadcasts PDR had not finished after 15
+  minutes, and at 4 entries with broadcasts after 10.
 - ``xbar_match``: each egress's grant names one stream, as ``cps_xbar`` wires
   them, and the source reset is known a cycle ahead. Since the accept rules
   are registered, the property no longer holds in every state, so k-induction

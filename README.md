@@ -96,7 +96,7 @@ time of each step. The file lists are `rtl/cps_large.f` and
 | tests | unit and top-level tests against the reference model, with every checker's assertions | `make test` |
 | Verilator runs | every top-level and unit test under Verilator, each testbench built once per build | `make coverage` |
 | coverage | line and branch coverage of the RTL over all tests of a build (target 90 %), and the test plan's cover points | `make coverage` |
-| formal | free-list ownership (4 indices, unbounded), posted ordering of a VC0 ordering unit (2 entries, 2 egresses, unbounded), order within a TC of the VC1 ordering unit (4 entries, 2 egresses, 2 TCs, no broadcasts, unbounded), one stream per egress and one egress per stream (2 streams, unbounded), bounded wait at a crossbar stream (3 egresses, scaled ages, unbounded, one cycle per other egress above the specified formula), partner credits never overrun (bounded, 6 cycles) | `make formal` |
+| formal | free-list ownership (4 indices, unbounded), posted ordering of a VC0 ordering unit (2 entries, 2 egresses, unbounded), order within a TC of the VC1 ordering unit (4 entries, 2 egresses, 2 TCs, unbounded) and against broadcasts (2 entries, 2 broadcasts, unbounded), one stream per egress and one egress per stream (2 streams, unbounded), bounded wait at a crossbar stream (3 egresses, scaled ages, unbounded, one cycle per other egress above the specified formula), partner credits never overrun (bounded, 6 cycles) | `make formal` |
 | mutants | 30 one-line faults of the mutant table, each against its test, and equivalence proofs of the survivors that have one | `make mutants`, `dv/mutants/prove.py` |
 
 Exclusions from coverage are listed with their reasons in
@@ -288,11 +288,12 @@ fail `make test`. The list below also holds what is not built or not run.
 - Under Verilator, `$assertoff` ignores its scope, so `par_ram` switches off
   every assertion of the design, not only the corrupted port's buffer
   checker, while a corrupted word is held.
-- Formal proofs run at small sizes only (see Checks). `make formal` took 3
-  minutes with four jobs under a load of about 45. The VC1 ordering unit
-  is proved at 4 entries without broadcasts; at 8 entries PDR had not
-  finished after 15 minutes, and its broadcast ordering is checked in
-  simulation only. The credit proof is bounded to 6 cycles.
+- Formal proofs run at small sizes only (see Checks). `make formal` took 2
+  minutes 42 seconds with four jobs under a load of about 40. The VC1 ordering unit
+  is proved at 4 entries without broadcasts and at 2 entries with them. At
+  8 entries without broadcasts PDR had not finished after 15 minutes, and
+  at 4 entries with broadcasts after 10. Killed broadcasts are left out of
+  its proof. The credit proof is bounded to 6 cycles.
 - Bounded wait: the crossbar stream ends the turn of a waiting egress in
   the cycle in which its age reaches `DUE_AGE + HOLD_CYCLES`, one cycle
   later than the specification's formula allows for, so a head that waits
