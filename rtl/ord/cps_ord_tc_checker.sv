@@ -145,7 +145,9 @@ module cps_ord_tc_checker
   // Broadcasts leave in their queue's order, so each entry counts the broadcasts queued before it
   // that have not yet retired. A copy of the head broadcast to a port must not pass a posted TLP
   // queued there before the broadcast, and a TLP to a downstream port must not pass a broadcast
-  // queued before it whose copy to that port has not left.
+  // queued before it whose copy to that port has not left. The second rule holds RO completions
+  // and IDO TLPs too, which the ordering table would let pass, because the unit keeps every TLP
+  // behind the broadcasts ahead of it.
   localparam int BCNT_W = IDX_W + 2;
 
   logic [BCNT_W-1:0]  bcast_enqueued;
