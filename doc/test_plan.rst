@@ -1010,18 +1010,12 @@ The harnesses keep to the units' contracts:
   names one stream. The ages are scaled down to keep the proof short, and
   the drain is the checker's formula, ``HOLD_CYCLES - 2 * GRANT_GAP``.
 
-The bound proved is ``K * (DUE_AGE + HOLD_CYCLES) + K - 1`` for ``K``
-waiting egresses, not the checker's ``K * (DUE_AGE + HOLD_CYCLES)``. The
-stream ends a turn in the cycle in which its age reaches ``DUE_AGE +
-HOLD_CYCLES``, so a turn lasts one cycle longer than the formula gives, and
-a head that waits through the turns of the other egresses is late by one
-cycle for each. With two egresses PDR finds a wait of 15 cycles where the
-formula gives 14, and with three a wait of 23 where it gives 21. It proves
-15 and 23. By the same count a
-full-size wait can reach 5,124 cycles in the small build and 9,224 in the
-large one, against 5,120 and 9,216 in the specification. No full-size case
-was run. The simulation checker keeps the
-specification's figure.
+The bound proved is the checker's ``K * (DUE_AGE + HOLD_CYCLES)`` for ``K``
+waiting egresses. The proof first found the stream ending a turn in the
+cycle in which its age reached ``DUE_AGE + HOLD_CYCLES``, so that each turn
+lasted one cycle longer than the formula gives (with three egresses a wait
+of 23 cycles where the formula gives 21). The turn now ends one cycle
+earlier, and the proof fails on the old line.
 
 The proof also changed the checker in three places, each a rule it had
 applied later than the specification states it. A grant gap now counts as

@@ -8,11 +8,9 @@ module formal_xbar_wait
     parameter  int BACKLOG_W   = 8,
     parameter  int RESERVE_W   = 8,
     parameter  int GRANT_GAP   = 2,
-    // The drain is the crossbar checker's formula. The bound is one cycle above the checker's
-    // for every other egress, because the stream ends a turn only in the cycle in which its age
-    // reaches DUE_AGE + HOLD_CYCLES.
+    // The drain and the bound are the crossbar checker's formulas
     localparam int DRAIN_CYCLES = HOLD_CYCLES - 2 * GRANT_GAP,
-    localparam int WAIT_BOUND   = EGRESSES * (DUE_AGE + HOLD_CYCLES) + EGRESSES - 1
+    localparam int WAIT_BOUND   = EGRESSES * (DUE_AGE + HOLD_CYCLES)
 ) (
     input logic clk,
     input logic src_rst_next_n,

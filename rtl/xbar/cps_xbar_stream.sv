@@ -239,7 +239,7 @@ module cps_xbar_stream
   // when it is taken, when it has no eligible head left here, or after HOLD_CYCLES more, so an
   // egress that has lost its credits cannot stall the stream's other traffic for long.
   assign track_due = track_valid && track_age >= AGE_W'(DUE_AGE);
-  assign track_end = !track_valid || (track & waiting_next) == '0 || track_age == AGE_W'(DUE_AGE + HOLD_CYCLES);
+  assign track_end = !track_valid || (track & waiting_next) == '0 || track_age == AGE_W'(DUE_AGE + HOLD_CYCLES - 1);
   assign due = track_due ? track : '0;
   assign waiting_next = (waiting | gnt_req) & ~acc_win & head_elig;
 

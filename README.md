@@ -97,7 +97,7 @@ time of each step. The file lists are `rtl/cps_large.f` and
 | tests | unit and top-level tests against the reference model, with every checker's assertions | `make test` |
 | Verilator runs | every top-level and unit test under Verilator, each testbench built once per build | `make coverage` |
 | coverage | line and branch coverage of the RTL over all tests of a build (target 90 %), and the test plan's cover points | `make coverage` |
-| formal | free-list ownership (4 indices, unbounded), posted ordering of a VC0 ordering unit (2 entries, 2 egresses, unbounded), order within a TC of the VC1 ordering unit (4 entries, 2 egresses, 2 TCs, unbounded) and against broadcasts (2 entries, 2 broadcasts, unbounded), one stream per egress and one egress per stream (2 streams, unbounded), bounded wait at a crossbar stream (3 egresses, scaled ages, unbounded, one cycle per other egress above the specified formula), partner credits never overrun (bounded, 6 cycles) | `make formal` |
+| formal | free-list ownership (4 indices, unbounded), posted ordering of a VC0 ordering unit (2 entries, 2 egresses, unbounded), order within a TC of the VC1 ordering unit (4 entries, 2 egresses, 2 TCs, unbounded) and against broadcasts (2 entries, 2 broadcasts, unbounded), one stream per egress and one egress per stream (2 streams, unbounded), bounded wait at a crossbar stream (3 egresses, scaled ages, the specified formula, unbounded), partner credits never overrun (bounded, 6 cycles) | `make formal` |
 | mutants | 30 one-line faults of the mutant table, each against its test, and equivalence proofs of the survivors that have one | `make mutants`, `dv/mutants/prove.py` |
 
 Exclusions from coverage are listed with their reasons in
@@ -387,16 +387,6 @@ fail `make test`. The list below also holds what is not built or not run.
   8 entries without broadcasts PDR had not finished after 15 minutes, and
   at 4 entries with broadcasts after 10. Killed broadcasts are left out of
   its proof. The credit proof is bounded to 6 cycles.
-- Bounded wait: the crossbar stream ends the turn of a waiting egress in
-  the cycle in which its age reaches `DUE_AGE + HOLD_CYCLES`, one cycle
-  later than the specification's formula allows for, so a head that waits
-  through the turns of the other egresses can be accepted one cycle late
-  for each (listed as `target.bounded_wait`). The proof finds such waits at
-  small sizes and proves the bound with that cycle added. By the same count
-  a wait at full size can reach 5,124 cycles in the small build and 9,224
-  in the large one, against 5,120 and 9,216 in the specification; no
-  full-size case was run. The crossbar checker still asserts the specified
-  figure, and the RTL is unchanged here.
 - Coverage (`make coverage`): the top-level tests of the small build under
   Verilator reach 90.2 % of the RTL's lines and 90.6 % of its branches
   (coverage data of all 68 tests; the unit tests add to it). 66 of the 68
