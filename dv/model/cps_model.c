@@ -37,15 +37,16 @@ void cm_advance(cm_cycle_t cycle) {
   }
 }
 
-static void note_reset_event(cm_cycle_t cycle, int port) {
-  if (cm.ndown_events == (int)(sizeof(cm.down_events) / sizeof(cm.down_events[0]))) {
-    memmove(cm.down_events, cm.down_events + 1, sizeof(cm.down_events) - sizeof(cm.down_events[0]));
-    memmove(cm.down_ports, cm.down_ports + 1, sizeof(cm.down_ports) - sizeof(cm.down_ports[0]));
-    cm.ndown_events--;
-  }
-  cm.down_ports[cm.ndown_events] = port;
-  cm.down_events[cm.ndown_events++] = cycle;
+static void null_held_clear(void) {
+  for (int i = 0; i < cm.nnull_held; i++) free(cm.null_held[i].dw);
+  for (int i = 0; i < cm.nearly; i++) free(cm.early[i].dw);
+  cm.nnull_held = 0;
+  cm.nearly = 0;
 }
+
+static void early_retry(void);
+
+static void hot_flight(void);
 
 /* RESETS */
 int cm_model_init(int small_build, int seed) {
@@ -57,6 +58,7 @@ int cm_model_init(int small_build, int seed) {
   for (int p = 0; p < CM_MAX_PORTS; p++) free(cm.credit[p].items);
   for (int i = 0; i < cm.nheld; i++) free(cm.held[i].dw);
   free(cm.held);
+  null_held_clear();
   memset(&cm, 0, sizeof(cm));
 
   cm.small = small_build != 0;
@@ -68,7 +70,9 @@ int cm_model_init(int small_build, int seed) {
     cm.link_up[p] = 1;
     cm.link_change[p] = -CM_INF;
     cm.first_tx[p] = -CM_INF;
+    cm.slice_down_at[p] = -CM_INF;
   }
+  cm.core_reset_at = -CM_INF;
   cm_cfg_reset(0);
   cm_versions_reset();
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
@@ -80,7 +84,9 @@ int cm_model_init(int small_build, int seed) {
 
 void cm_model_core_reset(void) {
   cm_rx_release(CM_INF);
-  cm.nnull_held = 0;
+  null_held_clear();
+  cm.core_reset_at = cm.now;
+  memset(cm.hot_pending, 0, sizeof(cm.hot_pending));
   cm_reads_settle(1);
   cm_exp_clear_all();
   cm_cfg_reset(0);
@@ -90,21 +96,19 @@ void cm_model_core_reset(void) {
   cm_sched_reset();
   cm_err_reset(0);
   cm_msg_core_reset(cm.now);
-  note_reset_event(cm.now, -1);
 }
 
 void cm_model_hot_reset(cm_cycle_t cycle) {
   cm_advance(cycle);
   cm_rx_release(CM_INF);
   cm_reads_settle(1);
-  cm_exp_clear_all();
+  hot_flight();
   cm_cfg_reset(1);
   cm_versions_reset();
   for (int p = 0; p < cm.nports; p++) cm_credit_reset(p);
   cm_sched_reset();
   cm_err_reset(1);
   cm_msg_core_reset(cycle);
-  note_reset_event(cycle, -1);
 }
 
 /* COMPLETIONS MADE BY THE SWITCH */
@@ -176,6 +180,7 @@ static void describe(cm_exp_t *exp, const uint32_t *dw, int ndw, const char *ori
 typedef struct {
   int fwd[CM_MAX_PORTS];
   int fwd_maybe[CM_MAX_PORTS];
+  int flushed[CM_MAX_PORTS]; /* routed to a port that went down after the lookup */
   int nullify_only;
   int convert;
   int cpl_port[2], cpl_fn[2], ncpl;
@@ -226,6 +231,10 @@ static void make_plan(const cm_route_regs_t *regs, int port, const cps_tlp_t *tl
       int configuration = tlp->kind >= CPS_KIND_CFGRD0 && tlp->kind <= CPS_KIND_CFGWR1;
       switch (cm_port_state(regs, e, sop, configuration)) {
         case CM_PORT_OPEN: plan->fwd[e] = 1; break;
+        case CM_PORT_FLUSHED:
+          plan->fwd[e] = 1;
+          plan->flushed[e] = 1;
+          break;
         case CM_PORT_OPEN_OR_BLOCKED:
           plan->fwd_maybe[e] = 1;
           if (cls == CPS_CLS_NP) {
@@ -248,8 +257,9 @@ static void make_plan(const cm_route_regs_t *regs, int port, const cps_tlp_t *tl
     case CM_RT_BCAST:
       for (int q = 1; q < cm.nports; q++) {
         int state = cm_port_state(regs, q, sop, 1);
-        if (state == CM_PORT_OPEN) plan->fwd[q] = 1;
+        if (state == CM_PORT_OPEN || state == CM_PORT_FLUSHED) plan->fwd[q] = 1;
         else if (state == CM_PORT_OPEN_OR_BLOCKED) plan->fwd_maybe[q] = 1;
+        plan->flushed[q] = state == CM_PORT_FLUSHED;
       }
       break;
     case CM_RT_LOCAL_CFG: plan->local_fn = route.fn; break;
@@ -344,6 +354,16 @@ static cm_exp_t *forward_record(int port, uint64_t seq, int vc, const cps_tlp_t 
   return exp;
 }
 
+static void flush_exp(cm_exp_t *exp, int e, cm_cycle_t cycle);
+
+/* A TLP routed while its egress was up, which went down after the lookup, is
+ * flushed there as if it had been queued when the port went down. */
+static void flush_routed(cm_exp_t *exp, const int *flushed) {
+  if (!exp) return;
+  for (int q = 0; q < cm.nports; q++)
+    if (flushed[q]) flush_exp(exp, q, cm.slice_down_at[q]);
+}
+
 static int rx_either; /* the TLP may be discarded by a containment */
 
 static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, int overrun, cm_cycle_t sop,
@@ -354,7 +374,7 @@ static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, int o
   uint64_t seq, credit_uid = 0;
   uint32_t hdr[4] = {0, 0, 0, 0};
   const cm_route_regs_t *latest;
-  int any_fwd[CM_MAX_PORTS], all_fwd[CM_MAX_PORTS];
+  int any_fwd[CM_MAX_PORTS], all_fwd[CM_MAX_PORTS], flushed[CM_MAX_PORTS];
   int bcast;
 
   cm_advance(eop);
@@ -374,9 +394,11 @@ static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, int o
   for (int q = 0; q < cm.nports; q++) {
     any_fwd[q] = 0;
     all_fwd[q] = 1;
+    flushed[q] = 0;
     for (int v = 0; v < nv; v++) {
       any_fwd[q] |= plans[v].fwd[q] | plans[v].fwd_maybe[q];
       all_fwd[q] &= plans[v].fwd[q];
+      flushed[q] |= plans[v].flushed[q];
     }
   }
 
@@ -386,10 +408,13 @@ static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, int o
     for (int q = 0; q < cm.nports; q++)
       if (any_fwd[q]) ports[count++] = q;
     if (bcast) {
-      for (int i = 0; i < count; i++)
-        forward_record(port, seq, vc, &tlp, dw, ndw, sop, eop, &ports[i], 1, 0, 1, 0, -1, 0);
+      for (int i = 0; i < count; i++) {
+        cm_exp_t *copy = forward_record(port, seq, vc, &tlp, dw, ndw, sop, eop, &ports[i], 1, 0, 1, 0, -1, 0);
+        flush_routed(copy, flushed);
+      }
     } else {
-      forward_record(port, seq, vc, &tlp, dw, ndw, sop, eop, ports, count, plan->convert, 1, 0, -1, 0);
+      flush_routed(forward_record(port, seq, vc, &tlp, dw, ndw, sop, eop, ports, count, plan->convert, 1, 0, -1, 0),
+                   flushed);
     }
     return;
   }
@@ -418,9 +443,9 @@ static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, int o
 
   /* the TLP itself */
   {
-    int ports[CM_MAX_PORTS], count = 0, leaves = 0, created = 0, vanish = 0, nmembers = 0;
+    int ports[CM_MAX_PORTS], count = 0, leaves = 0, created = 0, vanish = 0, nmembers = 0, nforwards = 0;
     int good_ok = !plan->nullify_only;
-    cm_exp_t *members[3], *exp;
+    cm_exp_t *members[3], *forwards[CM_MAX_PORTS], *exp;
 
     /* some set of registers leaves nothing to send */
     for (int v = 0; v < nv; v++) {
@@ -440,7 +465,10 @@ static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, int o
       if (bcast) {
         exp = forward_record(port, seq, vc, &tlp, dw, ndw, sop, eop, &q, 1, 0, !all_fwd[q] || !good_ok, good_ok, port,
                              credit_uid);
-        if (exp) exp->overflow_maybe = overflow == 2;
+        if (exp) {
+          exp->overflow_maybe = overflow == 2;
+          forwards[nforwards++] = exp;
+        }
         created |= exp != NULL;
         leaves |= all_fwd[q] && good_ok;
       } else {
@@ -451,7 +479,10 @@ static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, int o
     if (!bcast && count) {
       exp = forward_record(port, seq, vc, &tlp, dw, ndw, sop, eop, ports, count, plan->convert, vanish || !good_ok,
                            good_ok, port, credit_uid);
-      if (exp) members[nmembers++] = exp;
+      if (exp) {
+        members[nmembers++] = exp;
+        forwards[nforwards++] = exp;
+      }
     }
 
     /* completions made by the switch */
@@ -492,6 +523,7 @@ static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, int o
     if (nmembers > 1) cm.next_alt++;
     if (!leaves && !created) cm_credit_returned(port, credit_uid, eop, eop + CM_LOCAL_LATENCY);
     cm_credit_settle(port, credit_uid, -1, leaves && !vanish);
+    for (int i = 0; i < nforwards; i++) flush_routed(forwards[i], flushed);
   }
 }
 
@@ -530,6 +562,7 @@ static void rx_process(int port, const uint32_t *dw, int ndw, int nullified, int
     }
   }
   if (!nullified) cm_err_rx_apply(port, dw, ndw, sop);
+  early_retry();
 }
 
 /* HELD RECEIVED TLPS
@@ -602,50 +635,179 @@ static int rx_release_one(cm_cycle_t sop_below) {
   return 0;
 }
 
-/* NULLIFIED TLPS AHEAD OF A LINK RESET */
-static int nullified_source(int port, const uint32_t *dw, int ndw) {
-  for (int i = 0; i < cm.nexp; i++) {
-    const cm_exp_t *exp = cm_exp_at(i);
-    for (int j = 0; j < exp->nopt; j++) {
-      const cm_option_t *option = &exp->opt[j];
-      int hdr = ndw < 3 ? ndw : 3, same = option->port == port && option->ndw >= hdr;
-      for (int k = 0; k < hdr && same; k++) same = ((option->dw[k] ^ dw[k]) & ~(k ? 0u : 1u << 24)) == 0;
-      if (same) return exp->src;
-    }
-  }
-  return -2;
+/* TRANSMITTED TLP */
+/* A TLP nullified by a reset did not fail to leave for a Receiver Overflow */
+static int taken_down_at(const cm_exp_t *exp, int port) {
+  for (int j = 0; j < exp->nopt; j++)
+    if (exp->opt[j].port == port && exp->opt[j].cut_at != CM_INF) return 1;
+  return 0;
 }
 
-static void null_held_settle(int port, cm_cycle_t cycle) {
-  int kept = 0;
-  for (int i = 0; i < cm.nnull_held; i++) {
-    cm_null_held_t *held = &cm.null_held[i];
-    int explains = port == 0 || port == held->port || port == held->src;
-    if (explains && cycle >= held->sop - 2 * CM_LINK_FLUX && cycle <= held->eop + CM_RST_REQ_LEAD) continue;
-    cm.null_held[kept++] = *held;
+static int tx_matched(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop,
+                      cm_exp_t *exp, int status) {
+  if (exp->passed[0]) {
+    cm_error("cycle %lld: %s, and [%s] was no overflow as it left at port %d", eop, exp->passed, exp->text, port);
+    status = status ? status : 2;
   }
-  cm.nnull_held = kept;
+  if (!nullified && eop < exp->rx_eop) {
+    cm_error("cycle %lld: [%s] ended at port %d before its cause ended at cycle %lld", eop, exp->text, port,
+             exp->rx_eop);
+    status = status ? status : 3;
+  }
+
+  if (exp->write_id) {
+    cm_versions_close(exp->write_id, sop);
+    cm_journal_close(exp->write_id, sop);
+    cm_sched_link_close(exp->write_id, sop);
+  }
+  if (!exp->hot)
+    cm_sched_departure(port, exp->src, exp->vc, (int)((dw[0] >> 20) & 7), ndw, nullified, sop, eop, exp->rx_sop,
+                       exp->rx_eop);
+  if (exp->on_match == CM_ON_CFG_READ && !nullified && ndw >= 4) {
+    char what[96];
+    snprintf(what, sizeof(what), "configuration read completion at cycle %lld", eop);
+    if (cm_read_check(exp->read_fn, exp->read_off, cm_bswap(dw[3]), exp->read_predicted, 0xffffffffu, exp->rx_eop, sop,
+                      exp->read_seq, exp->read_link_mark, what))
+      status = status ? status : 4;
+  }
+  if (exp->credit_port >= 0) {
+    cm_credit_returned(exp->credit_port, exp->credit_uid, exp->rx_eop, eop + CM_CREDIT_SLACK);
+    if (!nullified) cm_credit_settle(exp->credit_port, exp->credit_uid, 0, -1);
+    else if (exp->src_down || taken_down_at(exp, port)) cm_credit_settle(exp->credit_port, exp->credit_uid, -1, 0);
+  }
+  cm_exp_remove_alternatives(exp);
+  cm_exp_remove(exp);
+  return status;
 }
 
-static void null_held_expire(int all) {
-  int kept = 0;
-  for (int i = 0; i < cm.nnull_held; i++) {
-    cm_null_held_t *held = &cm.null_held[i];
-    if (all || cm.now > held->eop + CM_RST_REQ_LEAD + 4) {
-      cm_error("cycle %lld: nullified TLP [%s] at port %d, and no link reset followed", held->eop, held->text,
-               held->port);
+/* NULLIFIED TLPS THAT NO RECORD EXPLAINS YET
+ * The reset that explains one may be told later in the same cycle (another
+ * port's link_rst_req, or a receive cut that the testbench reports at the
+ * falling edge), so it is judged once the model has heard of a later cycle. */
+static cm_exp_t *match_nullified(int port, const uint32_t *dw, int ndw, cm_cycle_t sop, cm_cycle_t eop) {
+  cm_exp_t *exp;
+  char why[512];
+  int result = cm_exp_match(port, dw, ndw, 1, sop, eop, &exp, why, sizeof(why));
+  while (result == 1 && rx_release_one(sop)) result = cm_exp_match(port, dw, ndw, 1, sop, eop, &exp, why, sizeof(why));
+  return result == 0 ? exp : NULL;
+}
+
+/* A TLP cut on the pins takes its record with it: no completion for a request */
+static void cut_matched(cm_exp_t *exp, cm_cycle_t cycle) {
+  if (exp->credit_port >= 0) {
+    cm_credit_returned(exp->credit_port, exp->credit_uid, exp->rx_eop, cycle + CM_CREDIT_SLACK);
+    cm_credit_settle(exp->credit_port, exp->credit_uid, -1, 0);
+  }
+  cm_exp_remove_alternatives(exp);
+  cm_exp_remove(exp);
+}
+
+/* EARLY ENDS
+ * A TLP begun on a port by the cycle its slice went down may end there nullified
+ * from that cycle on, or be cut by the link going down, before its receipt is
+ * reported when it was cut through. It then waits for its record. After a hot
+ * reset its source's slice was reset too, so no record may ever come. 0 not
+ * allowed, 1 allowed once its record comes, 2 allowed outright. */
+static int early_end(const cm_null_held_t *held) {
+  int port = held->port, down = cm.pin_rst_req[port] || cm.pin_down[port];
+  cm_cycle_t taken_down = down ? cm.slice_down_at[port] : held->cut ? held->eop : CM_INF;
+  if (taken_down == CM_INF || held->sop > taken_down || held->eop < taken_down) return 0;
+  return cm.slice_hot[port] ? 2 : 1;
+}
+
+static void early_retry(void) {
+  static int busy;
+  if (busy) return;
+  busy = 1;
+  for (int i = 0; i < cm.nearly;) {
+    cm_null_held_t held = cm.early[i];
+    cm_exp_t *exp = NULL;
+    char why[512];
+    if (held.cut) exp = cm_exp_match_cut(held.port, held.dw, held.ndw, held.sop);
+    else if (cm_exp_match(held.port, held.dw, held.ndw, 1, held.sop, held.eop, &exp, why, sizeof(why)) != 0) exp = NULL;
+    if (!exp) {
+      i++;
       continue;
     }
-    cm.null_held[kept++] = *held;
+    memmove(cm.early + i, cm.early + i + 1, (size_t)(cm.nearly - i - 1) * sizeof(cm_null_held_t));
+    cm.nearly--;
+    if (held.cut) cut_matched(exp, held.eop);
+    else tx_matched(held.port, held.dw, held.ndw, 1, held.sop, held.eop, exp, 0);
+    free(held.dw);
   }
-  cm.nnull_held = kept;
+  busy = 0;
 }
 
-/* TRANSMITTED TLP */
+static void early_report(const cm_null_held_t *held, const char *why) {
+  char seen[160];
+  cps_tlp_format(held->dw, held->ndw, seen, sizeof(seen));
+  if (held->cut)
+    cm_error("cycle %lld: TLP [%s] begun at port %d in cycle %lld was cut by its link going down, and %s", held->eop,
+             seen, held->port, held->sop, why);
+  else
+    cm_error("cycle %lld: nullified TLP [%s] at port %d, and %s", held->eop, seen, held->port, why);
+}
+
+/* takes held->dw when it keeps the TLP */
+static void early_judge(cm_null_held_t *held) {
+  switch (early_end(held)) {
+    case 0: early_report(held, "nothing allows it to end so"); break;
+    case 2: break;
+    default:
+      if (cm.nearly == (int)(sizeof(cm.early) / sizeof(cm.early[0]))) {
+        early_report(held, "too many such TLPs wait for their receipt");
+        break;
+      }
+      cm.early[cm.nearly++] = *held;
+      held->dw = NULL;
+      break;
+  }
+}
+
+static void null_held_judge(cm_null_held_t *held) {
+  cm_exp_t *exp = match_nullified(held->port, held->dw, held->ndw, held->sop, held->eop);
+  if (exp) {
+    tx_matched(held->port, held->dw, held->ndw, 1, held->sop, held->eop, exp, 0);
+    return;
+  }
+  early_judge(held);
+}
+
+static void null_held_retry(int all) {
+  static int busy;
+  if (busy) return;
+  busy = 1;
+  for (int i = 0; i < cm.nnull_held;) {
+    cm_null_held_t held = cm.null_held[i];
+    if (!all && cm.now < held.eop + CM_NULL_SETTLE) {
+      i++;
+      continue;
+    }
+    memmove(cm.null_held + i, cm.null_held + i + 1, (size_t)(cm.nnull_held - i - 1) * sizeof(cm_null_held_t));
+    cm.nnull_held--;
+    null_held_judge(&held);
+    free(held.dw);
+  }
+  busy = 0;
+}
+
+static void null_held_push(int port, const uint32_t *dw, int ndw, cm_cycle_t sop, cm_cycle_t eop) {
+  cm_null_held_t *held;
+  if (cm.nnull_held == (int)(sizeof(cm.null_held) / sizeof(cm.null_held[0]))) null_held_retry(1);
+  held = &cm.null_held[cm.nnull_held++];
+  held->port = port;
+  held->ndw = ndw;
+  held->cut = 0;
+  held->sop = sop;
+  held->eop = eop;
+  held->dw = (uint32_t *)malloc((size_t)ndw * 4);
+  memcpy(held->dw, dw, (size_t)ndw * 4);
+}
+
 int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop) {
   cm_exp_t *exp;
   char why[512];
-  int result, source, status = 0;
+  int result, status = 0;
 
   cm_advance(eop);
   if (port < 0 || port >= cm.nports || ndw < 1) {
@@ -653,7 +815,7 @@ int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t
     return 1;
   }
   cm_rx_release(cm.now - CM_APB_FLUX);
-  null_held_expire(0);
+  null_held_retry(0);
   if (cm.link_up[port] && cm.first_tx[port] == CM_INF && sop >= cm.link_change[port]) cm.first_tx[port] = sop;
   /* sent before the earliest up report */
   if (cm.link_up[port] && sop >= cm.link_change[port] && sop < cm.link_change[port] + CM_REPORT_MIN) {
@@ -678,17 +840,8 @@ int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t
       return 1;
     }
   }
-  source = result == 1 && nullified ? nullified_source(port, dw, ndw) : -2;
-  if (result == 1 && nullified && ((port != 0 && cm.link_up[port]) || (source > 0 && cm.link_up[source])) &&
-      cm.nnull_held < (int)(sizeof(cm.null_held) / sizeof(cm.null_held[0]))) {
-    /* the link reset of the port or of the TLP's source may have been requested, which
-     * shows only when that link goes down */
-    cm_null_held_t *held = &cm.null_held[cm.nnull_held++];
-    held->port = port;
-    held->src = source;
-    held->sop = sop;
-    held->eop = eop;
-    cps_tlp_format(dw, ndw, held->text, sizeof(held->text));
+  if (result == 1 && nullified) {
+    null_held_push(port, dw, ndw, sop, eop);
     return 0;
   }
   if (result == 1) {
@@ -700,44 +853,106 @@ int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t
     cm_error("cycle %lld: %s", eop, why);
     status = 2;
   }
-  if (exp->passed[0]) {
-    cm_error("cycle %lld: %s, and [%s] was no overflow as it left at port %d", eop, exp->passed, exp->text, port);
-    status = status ? status : 2;
-  }
-  if (!nullified && eop < exp->rx_eop) {
-    cm_error("cycle %lld: [%s] ended at port %d before its cause ended at cycle %lld", eop, exp->text, port,
-             exp->rx_eop);
-    status = status ? status : 3;
-  }
-
-  if (exp->write_id) {
-    cm_versions_close(exp->write_id, sop);
-    cm_journal_close(exp->write_id, sop);
-    cm_sched_link_close(exp->write_id, sop);
-  }
-  cm_sched_departure(port, exp->src, exp->vc, (int)((dw[0] >> 20) & 7), ndw, nullified, sop, eop, exp->rx_sop,
-                     exp->rx_eop);
-  if (exp->on_match == CM_ON_CFG_READ && !nullified && ndw >= 4) {
-    char what[96];
-    snprintf(what, sizeof(what), "configuration read completion at cycle %lld", eop);
-    if (cm_read_check(exp->read_fn, exp->read_off, cm_bswap(dw[3]), exp->read_predicted, 0xffffffffu, exp->rx_eop, sop,
-                      exp->read_seq, exp->read_link_mark, what))
-      status = status ? status : 4;
-  }
-  if (exp->credit_port >= 0) {
-    cm_credit_returned(exp->credit_port, exp->credit_uid, exp->rx_eop, eop + CM_CREDIT_SLACK);
-    if (!nullified) cm_credit_settle(exp->credit_port, exp->credit_uid, 0, -1);
-  }
-  cm_exp_remove_alternatives(exp);
-  cm_exp_remove(exp);
-  return status;
+  return tx_matched(port, dw, ndw, nullified, sop, eop, exp, status);
 }
 
-/* LINKS */
+/* A TLP begun on the pins and cut there by its link going down. After a core
+ * reset the switch abandons what it was sending, and the upstream link going
+ * down takes the switch's own messages with it. */
+void cm_model_tx_cut(int port, const uint32_t *dw, int ndw, cm_cycle_t sop, cm_cycle_t cycle) {
+  cm_exp_t *exp;
+  cm_null_held_t held;
+
+  cm_advance(cycle);
+  if (port < 0 || port >= cm.nports || ndw < 1) {
+    cm_error("cm_tx_cut: port %d with %d dwords is out of range", port, ndw);
+    return;
+  }
+  null_held_retry(0);
+  exp = cm_exp_match_cut(port, dw, ndw, sop);
+  while (!exp && rx_release_one(sop)) exp = cm_exp_match_cut(port, dw, ndw, sop);
+  if (exp) {
+    cut_matched(exp, cycle);
+    return;
+  }
+  if (sop <= cm.core_reset_at) return;
+  if (port == 0 && ((dw[0] >> 27) & 3) == 2) return;
+  held.port = port;
+  held.ndw = ndw;
+  held.cut = 1;
+  held.sop = sop;
+  held.eop = cycle;
+  held.dw = (uint32_t *)malloc((size_t)ndw * 4);
+  memcpy(held.dw, dw, (size_t)ndw * 4);
+  early_judge(&held);
+  free(held.dw);
+}
+
+/* LINKS
+ * A slice is in reset while its link_state is 0 or its link_rst_req is high,
+ * and the port stops being reported up in the first such cycle. From then on
+ * nothing new begins on the port: a TLP already begun there may still end,
+ * good or nullified, or be cut by the link going down, and every other TLP
+ * queued to it is flushed. */
+static int request_completable(const cm_exp_t *exp) {
+  return exp->src != CM_LOCAL && exp->good_ok && !exp->src_down && exp->cls == CPS_CLS_NP;
+}
+
+static void flush_exp(cm_exp_t *exp, int e, cm_cycle_t cycle) {
+  const cm_option_t *request = NULL;
+  int only_here = 1;
+
+  for (int j = 0; j < exp->nopt; j++) {
+    cm_option_t *option = &exp->opt[j];
+    if (option->port != e) {
+      only_here = 0;
+      continue;
+    }
+    if (option->cut_at != CM_INF) continue;
+    option->cut_at = cycle;
+    if (!request) request = option;
+  }
+  if (!request) return;
+  if (only_here && exp->credit_port >= 0 && exp->credit_port != e)
+    cm_credit_settle(exp->credit_port, exp->credit_uid, -1, 0);
+
+  /* a request whose own port went down is never completed by the switch */
+  if (request_completable(exp)) {
+    uint32_t out[4], hdr[4] = {0, 0, 0, 0};
+    cps_tlp_t decoded;
+    int source = exp->src;
+    int n;
+    cm_exp_t *cpl;
+
+    cps_tlp_decode(request->dw, request->ndw, &decoded);
+    n = build_completion(out, &decoded, CPS_CPL_UR, source, 0, 0);
+    cpl = cm_exp_new(CM_LOCAL, exp->src_seq, 0, &decoded, exp->rx_sop, exp->rx_eop);
+    for (int k = 0; k < 4 && k < request->ndw; k++) hdr[k] = request->dw[k];
+    cpl->write_id = ++cm.next_write_id;
+    cpl->may_vanish = exp->may_vanish;
+    cpl->overflow_maybe = exp->overflow_maybe;
+    cpl->credit_port = exp->credit_port;
+    cpl->credit_uid = exp->credit_uid;
+    /* the completion stands for the request unless the request had begun on the port */
+    if (!exp->alt) {
+      exp->alt = ++cm.next_alt;
+      exp->alt_lead = 1;
+    }
+    cpl->alt = exp->alt;
+    cm_exp_add_option(cpl, source, out, n, NULL);
+    describe(cpl, out, n, "UR completion of a flushed request");
+    /* logged with the flush, which its completion leaving proves */
+    cm_cfg_record_error(source, UE_UR, hdr, cycle, CM_INF, exp->may_vanish ? -1 : cpl->write_id);
+    cm_exp_commit(cpl);
+  } else if (only_here) {
+    exp->may_vanish = 1;
+  }
+}
+
 static void flush_to(int e, cm_cycle_t cycle) {
-  for (int i = 0; i < cm.nexp;) {
+  int count = cm.nexp;
+  for (int i = 0; i < count; i++) {
     cm_exp_t *exp = cm_exp_at(i);
-    int only_here = 1, removed = 0;
 
     /* A TLP from the port that went down may still leave as long after as its egress holds
      * it, good only if it was received whole, or be discarded */
@@ -746,63 +961,80 @@ static void flush_to(int e, cm_cycle_t cycle) {
       exp->nullify_ok = 1;
       exp->src_down = 1;
     }
-
-    for (int j = 0; j < exp->nopt; j++)
-      if (exp->opt[j].port != e) only_here = 0;
-    for (int j = 0; j < exp->nopt;) {
-      cm_option_t *option = &exp->opt[j];
-      cps_tlp_t request;
-      if (option->port != e) {
-        j++;
-        continue;
-      }
-      cps_tlp_decode(option->dw, option->ndw, &request);
-      /* a request whose own port went down is never completed by the switch */
-      if (exp->src != CM_LOCAL && exp->good_ok && !exp->src_down && cps_tlp_class(&request) == CPS_CLS_NP) {
-        uint32_t out[4], hdr[4] = {0, 0, 0, 0};
-        int source = exp->src;
-        int n = build_completion(out, &request, CPS_CPL_UR, source, 0, 0);
-        cm_exp_t *cpl = cm_exp_new(CM_LOCAL, exp->src_seq, 0, &request, exp->rx_sop, exp->rx_eop);
-        int certain = only_here && !exp->may_vanish && !exp->alt;
-        for (int k = 0; k < 4 && k < option->ndw; k++) hdr[k] = option->dw[k];
-        cpl->write_id = ++cm.next_write_id;
-        cpl->may_vanish = exp->may_vanish;
-        cpl->overflow_maybe = exp->overflow_maybe;
-        cpl->credit_port = exp->credit_port;
-        cpl->credit_uid = exp->credit_uid;
-        /* the completion replaces the request here, as one more alternative of it */
-        if (!only_here && !exp->alt) {
-          exp->alt = ++cm.next_alt;
-          exp->alt_lead = 1;
-        }
-        cpl->alt = exp->alt;
-        cm_exp_add_option(cpl, source, out, n, NULL);
-        describe(cpl, out, n, "UR completion of a flushed request");
-        cm_cfg_record_error(source, UE_UR, hdr, cycle, CM_INF, certain ? cpl->write_id : -1);
-        cm_exp_commit(cpl);
-      }
-      cm_exp_drop_option(exp, j);
-    }
-    if (!exp->nopt) {
-      if (exp->credit_port >= 0 && exp->credit_port != e) {
-        cm_credit_returned(exp->credit_port, exp->credit_uid, cycle - CM_CREDIT_SLACK, cycle + CM_LOCAL_LATENCY);
-        cm_credit_settle(exp->credit_port, exp->credit_uid, -1, 0);
-      }
-      cm_exp_remove(exp);
-      removed = 1;
-    }
-    if (!removed) i++;
+    flush_exp(exp, e, cycle);
   }
 }
 
-void cm_model_port_down(int port, cm_cycle_t cycle) {
-  if (port < 0 || port >= cm.nports) {
-    cm_error("cm_port_down: port %d out of range", port);
-    return;
+/* Once the link is down, whatever had begun on the port has ended or been cut */
+static void drop_taken_down(int e) {
+  for (int i = 0; i < cm.nexp;) {
+    cm_exp_t *exp = cm_exp_at(i);
+    cm_cycle_t cut = CM_INF;
+    for (int j = 0; j < exp->nopt;) {
+      if (exp->opt[j].port == e && exp->opt[j].cut_at != CM_INF) {
+        cut = exp->opt[j].cut_at;
+        cm_exp_drop_option(exp, j);
+      } else {
+        j++;
+      }
+    }
+    if (exp->nopt) {
+      i++;
+      continue;
+    }
+    if (exp->credit_port >= 0 && exp->credit_port != e) {
+      cm_credit_returned(exp->credit_port, exp->credit_uid, cut - CM_CREDIT_SLACK, cut + CM_LOCAL_LATENCY);
+      cm_credit_settle(exp->credit_port, exp->credit_uid, -1, 0);
+    }
+    cm_exp_remove(exp);
   }
-  cm_advance(cycle);
-  note_reset_event(cycle, port);
-  null_held_settle(port, cycle);
+}
+
+/* HOT RESET
+ * Every slice is reset and every downstream link reset requested. Nothing more
+ * leaves at the upstream port. A TLP may still end on a downstream link, good or
+ * nullified, only if it began there before that port's own slice reset, which
+ * flush_to marks. No request is completed, as every receiving slice is reset. */
+static void hot_flight(void) {
+  for (int i = 0; i < cm.nexp;) {
+    cm_exp_t *exp = cm_exp_at(i);
+    for (int j = 0; j < exp->nopt;) {
+      if (exp->opt[j].port == 0) cm_exp_drop_option(exp, j);
+      else j++;
+    }
+    if (!exp->nopt) {
+      cm_exp_remove(exp);
+      continue;
+    }
+    exp->may_vanish = 1;
+    exp->nullify_ok = 1;
+    exp->src_down = 1;
+    exp->hot = 1;
+    exp->write_id = 0;
+    exp->on_match = CM_ON_NONE;
+    exp->credit_port = -1;
+    i++;
+  }
+  for (int p = 1; p < cm.nports; p++) cm.hot_pending[p] = 1;
+}
+
+static void slice_down(int port, cm_cycle_t cycle) {
+  cm.slice_down_at[port] = cycle;
+  cm.slice_hot[port] = cm.hot_pending[port];
+  cm.hot_pending[port] = 0;
+  if (port == 0) return;
+
+  /* TLPs from the port come first, then those begun before the reset, routed as
+   * while the port was up, and the rest are routed against the port going down */
+  rx_release(CM_INF, port);
+  cm_rx_release(cycle);
+  cm.link_up[port] = 0;
+  cm.link_change[port] = cycle;
+  flush_to(port, cycle);
+  cm_rx_release(CM_INF);
+}
+
+static void link_down(int port, cm_cycle_t cycle) {
   if (port == 0) {
     cm_model_hot_reset(cycle);
     cm.upstream_down = 1;
@@ -810,31 +1042,60 @@ void cm_model_port_down(int port, cm_cycle_t cycle) {
     cm.link_change[0] = cycle;
     return;
   }
-
-  /* TLPs from the port come first, TLPs to it are routed against the link going down */
-  rx_release(CM_INF, port);
   cm_msg_port_down(port, cycle);
-  cm.link_up[port] = 0;
-  cm.link_change[port] = cycle;
   cm_cfg_link_event(port, cycle);
-  flush_to(port, cycle);
+  drop_taken_down(port);
   cm_credit_reset(port);
   cm_rx_release(CM_INF);
 }
 
-void cm_model_port_up(int port, cm_cycle_t cycle) {
-  if (port < 0 || port >= cm.nports) {
-    cm_error("cm_port_up: port %d out of range", port);
-    return;
-  }
-  cm_advance(cycle);
+static void link_up(int port, cm_cycle_t cycle) {
   if (port == 0) cm.upstream_down = 0;
+  cm.hot_pending[port] = 0;
   cm.link_up[port] = 1;
   cm.link_change[port] = cycle;
   cm.first_tx[port] = CM_INF;
   cm_cfg_link_event(port, cycle);
   cm_credit_reset(port);
   cm_rx_release(CM_INF);
+}
+
+static int port_in_range(int port, const char *what) {
+  if (port >= 0 && port < cm.nports) return 1;
+  cm_error("%s: port %d out of range", what, port);
+  return 0;
+}
+
+/* link_rst_req and link_state of a port as the switch sampled them at the edge of cycle */
+void cm_model_link(int port, int rst_req, int state, cm_cycle_t cycle) {
+  int was_reset, was_down, down = state == 0;
+
+  if (!port_in_range(port, "cm_link")) return;
+  cm_advance(cycle);
+  null_held_retry(0);
+  was_reset = cm.pin_rst_req[port] || cm.pin_down[port];
+  was_down = cm.pin_down[port];
+  cm.pin_rst_req[port] = rst_req != 0;
+  cm.pin_down[port] = down;
+  if (!was_reset && (rst_req || down)) slice_down(port, cycle);
+  if (!was_down && down) link_down(port, cycle);
+  if (was_down && !down) link_up(port, cycle);
+}
+
+/* The testbench names a link down outright at its start and after a core
+ * reset, which takes the upstream link down again in the model. */
+void cm_model_port_down(int port, cm_cycle_t cycle) {
+  if (!port_in_range(port, "cm_port_down")) return;
+  cm_advance(cycle);
+  null_held_retry(0);
+  if (!cm.pin_rst_req[port] && !cm.pin_down[port]) slice_down(port, cycle);
+  cm.pin_down[port] = 1;
+  link_down(port, cycle);
+}
+
+void cm_model_port_up(int port, cm_cycle_t cycle) {
+  if (!port_in_range(port, "cm_port_up")) return;
+  cm_model_link(port, 0, 1, cycle);
 }
 
 /* DAMAGED TLPS
@@ -862,12 +1123,15 @@ int cm_model_damaged(int port, const uint32_t *dw, int ndw, const uint32_t *dama
 int cm_model_outstanding(int port) {
   if (port < 0 || port >= cm.nports) return 0;
   cm_rx_release(CM_INF);
+  null_held_retry(0);
   return cm_exp_count(port) + (port == 0 ? cm_msg_outstanding() : 0);
 }
 
 int cm_model_final_check(void) {
   cm_rx_release(CM_INF);
-  null_held_expire(1);
+  null_held_retry(1);
+  for (int i = 0; i < cm.nearly; i++) early_report(&cm.early[i], "no such TLP was received");
+  null_held_clear();
   cm_reads_settle(1);
   cm_msg_final_check();
   for (int p = 0; p < cm.nports; p++) {

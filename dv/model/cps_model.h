@@ -11,12 +11,15 @@ extern "C" {
 /* SET-UP AND RESETS
  * Every port is taken as up after cm_init and cm_core_reset. Port 0 in
  * cm_port_down is the upstream link, which is a hot reset; registers that a
- * hot reset clears then ignore APB writes until cm_port_up(0). */
+ * hot reset clears then ignore APB writes until cm_port_up(0). cm_link gives
+ * link_rst_req and link_state of a port as sampled at the edge of cycle, at
+ * least whenever either changes, ahead of the TLPs that end at that edge. */
 void cm_init(int small_build, int seed);
 void cm_core_reset(void);
 void cm_hot_reset(void);
 void cm_port_down(int port, long long cycle);
 void cm_port_up(int port, long long cycle);
+void cm_link(int port, int rst_req, int state, long long cycle);
 
 /* REGISTER ACCESSES
  * cycle is the cycle in which pready is high, setup_cycle the one in which
@@ -32,6 +35,9 @@ int cm_apb_read(int addr, int data_seen, long long cycle);
 void cm_rx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, long long sop_cycle,
                long long eop_cycle);
 int cm_tx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, long long sop_cycle, long long eop_cycle);
+/* A TLP whose sop was taken on tx_* and that its link going down cut: the ndw
+ * dwords taken, reported before the edge of cycle at which link_state is 0 */
+void cm_tx_cut(int port, const svOpenArrayHandle dw, int ndw, long long sop_cycle, long long cycle);
 /* The next TLP that port completes was sent past the switch's CREDITS_ALLOCATED,
  * which only the pins show. */
 void cm_rx_overrun(int port);

@@ -36,6 +36,8 @@ void cm_port_down(int port, long long cycle) { cm_model_port_down(port, cycle); 
 
 void cm_port_up(int port, long long cycle) { cm_model_port_up(port, cycle); }
 
+void cm_link(int port, int rst_req, int state, long long cycle) { cm_model_link(port, rst_req, state, cycle); }
+
 /* REGISTERS
  * The register port serves an APB access in the cycle after its setup cycle,
  * two cycles before its pready. */
@@ -83,6 +85,12 @@ int cm_tx_tlp(int port, const svOpenArrayHandle dw, int ndw, int nullified, long
   int result = cm_model_tx(port, words, ndw, nullified, sop_cycle, eop_cycle);
   free(words);
   return result;
+}
+
+void cm_tx_cut(int port, const svOpenArrayHandle dw, int ndw, long long sop_cycle, long long cycle) {
+  uint32_t *words = load(dw, ndw);
+  cm_model_tx_cut(port, words, ndw, sop_cycle, cycle);
+  free(words);
 }
 
 void cm_tx_room(int port, int room, long long cycle) {

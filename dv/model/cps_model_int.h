@@ -17,7 +17,7 @@
 #define CM_ERR_LATENCY 64     /* receive-path error recorded at most this long after eop */
 #define CM_LOCAL_LATENCY 256  /* local sink consumes a TLP at most this long after eop */
 #define CM_CREDIT_SLACK 16    /* credit return against a TLP's exit */
-#define CM_RST_REQ_LEAD 16    /* link reset request ahead of the link going down */
+#define CM_NULL_SETTLE 2      /* a nullified TLP is judged once every pin event of this many cycles after its eop is in */
 #define CM_REPORT_MIN 10      /* a returned port is reported up no sooner than this after its link */
 #define CM_REPORT_UP 2048     /* the testbench's bound on the same */
 #define CM_REPORT_FLUX 4      /* a route lookup this close to the report may see either state */
@@ -74,6 +74,7 @@ typedef struct {
   int ndw;
   uint32_t *dw;
   uint32_t *care; /* bits compared, NULL for all */
+  cm_cycle_t cut_at; /* the port went down here: only a TLP begun by then may still show */
 } cm_option_t;
 
 enum { CM_ON_NONE = 0, CM_ON_CFG_WRITE, CM_ON_CFG_READ };
@@ -92,6 +93,7 @@ typedef struct {
   int good_ok;       /* may leave as good data */
   int nullify_ok;    /* may leave nullified */
   int src_down;      /* its ingress link went down after it was received */
+  int hot;           /* left over from before a hot reset */
   int ordered;
   int on_match;      /* CM_ON_* */
   int write_id;
@@ -116,11 +118,12 @@ typedef struct {
   cm_cycle_t sop, eop;
 } cm_rx_held_t;
 
-/* nullified TLPs that only a link reset reported later can explain */
+/* nullified TLPs that no record explained yet, judged once the pin events of their cycles are in */
 typedef struct {
-  int port, src;
+  int port, ndw;
+  int cut;           /* cut by the link going down, not nullified */
+  uint32_t *dw;
   cm_cycle_t sop, eop;
-  char text[160];
 } cm_null_held_t;
 
 /* CREDITS */
@@ -163,9 +166,10 @@ typedef struct {
   int link_up[CM_MAX_PORTS];
   cm_cycle_t link_change[CM_MAX_PORTS]; /* cycle of the last up or down */
   cm_cycle_t first_tx[CM_MAX_PORTS];    /* sop of the first TLP sent since the link came up */
-  cm_cycle_t down_events[64];
-  int down_ports[64]; /* port of each reset, -1 for a core or hot reset */
-  int ndown_events;
+  int pin_rst_req[CM_MAX_PORTS];        /* link_rst_req as last sampled */
+  int pin_down[CM_MAX_PORTS];           /* link_state 0 as last sampled */
+  cm_cycle_t slice_down_at[CM_MAX_PORTS]; /* first cycle of the slice's latest reset */
+  cm_cycle_t core_reset_at;
 
   /* journal and deferred reads */
   cm_journal_t *journal;
@@ -183,6 +187,10 @@ typedef struct {
   int nheld, held_size;
   cm_null_held_t null_held[64];
   int nnull_held;
+  cm_null_held_t early[64]; /* ended on a port going down before their receipt was reported */
+  int nearly;
+  int hot_pending[CM_MAX_PORTS]; /* a hot reset has requested the port's link reset */
+  int slice_hot[CM_MAX_PORTS];   /* the port's latest slice reset came with a hot reset */
   uint64_t src_seq[CM_MAX_PORTS + 1];
   int overrun_next[CM_MAX_PORTS];
 
@@ -205,6 +213,8 @@ void cm_model_core_reset(void);
 void cm_model_hot_reset(cm_cycle_t cycle);
 void cm_model_port_down(int port, cm_cycle_t cycle);
 void cm_model_port_up(int port, cm_cycle_t cycle);
+void cm_model_link(int port, int rst_req, int state, cm_cycle_t cycle);
+void cm_model_tx_cut(int port, const uint32_t *dw, int ndw, cm_cycle_t sop, cm_cycle_t cycle);
 void cm_model_rx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop);
 void cm_model_rx_overrun(int port);
 int cm_model_tx(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop);
@@ -278,6 +288,7 @@ void cm_exp_free(cm_exp_t *exp);
 void cm_exp_clear_all(void);
 int cm_exp_match(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop,
                  cm_exp_t **found, char *why, int why_size);
+cm_exp_t *cm_exp_match_cut(int port, const uint32_t *dw, int ndw, cm_cycle_t sop);
 int cm_order_violation(const cm_exp_t *exp, int port, char *text, int size);
 void cm_exp_remove(cm_exp_t *exp);
 void cm_exp_remove_alternatives(cm_exp_t *exp);

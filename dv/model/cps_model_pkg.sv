@@ -16,6 +16,12 @@ package cps_model_pkg;
     input int port,
     input longint cycle
   );
+  import "DPI-C" function void cm_link(
+    input int port,
+    input int rst_req,
+    input int state,
+    input longint cycle
+  );
 
   // REGISTER ACCESSES
   import "DPI-C" function void cm_apb_write(
@@ -59,6 +65,13 @@ package cps_model_pkg;
     input int nullified,
     input longint sop_cycle,
     input longint eop_cycle
+  );
+  import "DPI-C" function void cm_tx_cut(
+    input int port,
+    input int dw[],
+    input int ndw,
+    input longint sop_cycle,
+    input longint cycle
   );
 
   // A TLP that the testbench corrupted inside the switch

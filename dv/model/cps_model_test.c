@@ -826,13 +826,14 @@ static void test_report_up(void) {
   uint32_t up[4], early[4], late[4];
   int before = cm.errors;
 
-  /* a write from port 3 nullified at the upstream port as port 3's link reset is requested */
+  /* a write from port 3 nullified at the upstream port once port 3's link reset is requested */
   clear_status();
   cps_build_mem(up, 1, 0, 0x40000100u, 1, 0xf, 0, 0x0600, 0, 0, 0);
   up[3] = 0x79;
   rx(3, up, 4);
   now += 20;
-  CHECK(tx_null(0, up, 4) == 0, "nullified at the upstream port, undecided for now");
+  cm_model_link(3, 1, 1, now);
+  CHECK(tx_null(0, up, 4) == 0, "nullified at the upstream port after its source's slice reset");
   now += 6;
   cm_model_port_down(3, now);
   CHECK(cm.errors == before, "the link reset of its source explains it");
@@ -1011,13 +1012,14 @@ static void test_uncertainty(void) {
     clear_status();
   }
 
-  /* a write nullified at port 3 just before its link reset shows */
+  /* a write begun at port 3 and nullified there as its link reset is requested */
   cps_build_mem(wr, 1, 0, 0x93000100u, 1, 0xf, 0, 0x0000, 0, 0, 0);
   wr[3] = 0x66;
   rx(0, wr, 4);
   now += 20;
-  CHECK(tx_null(3, wr, 4) == 0, "nullified ahead of the link reset");
-  now += 6;
+  cm_model_link(3, 1, 1, now + 1);
+  CHECK(cm_model_tx(3, wr, 4, 1, now, now + 2) == 0, "nullified as the link reset is requested");
+  now += 8;
   cm_model_port_down(3, now);
   CHECK(cm.errors == before + 1, "the link reset explains it");
   CHECK(outstanding() == 0, "and flushes the write");
@@ -1350,6 +1352,157 @@ static void test_pme_owed(void) {
         cm.errors - before, deliberate - start);
 }
 
+/* LINK RESET REQUESTS, CUTS ON THE LINK AND THE HOT RESET, at the cycles the pins show */
+static void bring_back(int port) {
+  cm_model_link(port, 0, 0, now);
+  now += 50;
+  cm_model_port_up(port, now);
+  now += 100;
+}
+
+static void test_link_resets(void) {
+  uint32_t wr[4], late[4], rd[3], rd_late[3], up[4], out[3], big[19];
+  cm_cycle_t rise;
+  int before = cm.errors;
+
+  clear_status();
+  /* egress reset: a write begun before the rise may end nullified from the rise on, one begun after it is caught */
+  cps_build_mem(wr, 1, 0, 0x93000700u, 1, 0xf, 0, 0x0000, 110, 0, 0);
+  cps_build_mem(late, 1, 0, 0x93000740u, 1, 0xf, 0, 0x0000, 111, 0, 0);
+  wr[3] = 0x81;
+  late[3] = 0x82;
+  rx(0, wr, 4);
+  rx(0, late, 4);
+  now += 20;
+  rise = now;
+  cm_model_link(3, 1, 1, rise);
+  CHECK(cm_model_tx(3, wr, 4, 1, rise - 3, rise) == 0, "a write begun before the rise ends nullified in its cycle");
+  CHECK(cm_model_tx(3, late, 4, 0, rise + 1, rise + 1) == 1, "a write begun after the rise is caught");
+  now = rise + 6;
+  cm_model_link(3, 1, 0, now);
+  CHECK(outstanding() == 0, "the write not begun is flushed (%d)", outstanding());
+  bring_back(3);
+
+  /* a write nullified before any reset request is caught, and may still end good once begun before the rise */
+  rx(0, wr, 4);
+  now += 20;
+  CHECK(tx_null(3, wr, 4) == 0, "nullified before any reset, undecided for now");
+  rise = now;
+  cm_model_link(3, 1, 1, rise);
+  CHECK(cm.errors == before + 2, "a write nullified ahead of its port's link reset request is caught (%d)",
+        cm.errors - before);
+  CHECK(cm_model_tx(3, wr, 4, 0, rise - 1, rise + 2) == 0, "a write begun before the rise ends good after it");
+  now = rise + 6;
+  cm_model_link(3, 1, 0, now);
+  bring_back(3);
+
+  /* a read begun before the rise and cut by the link going down gets no UR; one not begun does */
+  cps_build_mem(rd, 0, 0, 0x93000780u, 1, 0xf, 0, 0x0000, 112, 0, 0);
+  cps_build_mem(rd_late, 0, 0, 0x930007c0u, 1, 0xf, 0, 0x0000, 113, 0, 0);
+  rx(0, rd, 3);
+  rx(0, rd_late, 3);
+  now += 20;
+  rise = now;
+  cm_model_link(3, 1, 1, rise);
+  CHECK(outstanding() == 2, "each read or its UR completion is owed (%d)", outstanding());
+  now = rise + 4;
+  cm_model_tx_cut(3, rd, 3, rise - 1, now);
+  CHECK(cm.errors == before + 2, "a read begun before the rise may be cut");
+  cm_model_tx_cut(3, rd_late, 3, rise + 2, now);
+  CHECK(cm.errors == before + 3, "a read begun after the rise is caught when it is cut");
+  cm_model_link(3, 1, 0, now);
+  CHECK(outstanding() == 1, "only the read that had not begun is owed (%d)", outstanding());
+  cps_build_cpl(out, 0, 0, CPS_CPL_UR, 0x0000, 0, 4, 0x0000, 113, 0x40, 0, 0);
+  CHECK(tx(0, out, 3) == 0, "and it is completed with UR");
+  cps_build_cpl(out, 0, 0, CPS_CPL_UR, 0x0000, 0, 4, 0x0000, 112, 0, 0, 0);
+  CHECK(tx(0, out, 3) == 1, "a UR for the read cut on the link is caught");
+  bring_back(3);
+
+  /* source reset: a write received whole from port 3 may end nullified once port 3's slice is reset, not before */
+  cps_build_mem(up, 1, 0, 0x40000180u, 1, 0xf, 0, 0x0600, 114, 0, 0);
+  up[3] = 0x83;
+  rx(3, up, 4);
+  now += 20;
+  CHECK(tx_null(0, up, 4) == 0, "nullified at the upstream port, undecided for now");
+  cm_model_link(3, 1, 1, now);
+  CHECK(cm.errors == before + 5, "a write nullified ahead of its source's reset is caught (%d)", cm.errors - before);
+  CHECK(tx_null(0, up, 4) == 0, "after the reset it may end nullified");
+  now += 6;
+  cm_model_link(3, 1, 0, now);
+  CHECK(outstanding() == 0, "nothing is owed after the source's reset");
+  bring_back(3);
+
+  /* a write cut through to port 3 ends nullified there before its receipt shows */
+  cps_build_mem(big, 1, 0, 0x93000800u, 16, 0xf, 0xf, 0x0000, 119, 0, 0);
+  for (int k = 0; k < 16; k++) big[3 + k] = 0x100u + (uint32_t)k;
+  rise = now + 20;
+  cm_model_link(3, 1, 1, rise);
+  CHECK(cm_model_tx(3, big, 8, 1, rise - 2, rise + 1) == 0, "nullified before its receipt shows, undecided");
+  CHECK(cm_model_tx(3, wr, 4, 1, rise + 1, rise + 2) == 0, "one begun after the rise, undecided");
+  now = rise + 6;
+  cm_model_rx(0, big, 19, 0, rise - 12, now);
+  CHECK(outstanding() == 0, "the write took its end on the link once its receipt shows (%d)", outstanding());
+  CHECK(cm.errors == before + 6, "a TLP nullified that began after the rise is caught (%d)", cm.errors - before);
+  now += 6;
+  cm_model_link(3, 1, 0, now);
+  bring_back(3);
+  now += 300;
+  cm_reads_settle(1);
+  CHECK(cm.errors - before == 6, "six deliberate errors in the link reset test, %d", cm.errors - before);
+  deliberate += 6;
+  clear_status();
+}
+
+/* Run last: the hot reset clears the configuration */
+static void test_hot_flight(void) {
+  uint32_t wr[4], late[4], rd[3], up[4], out[3];
+  cm_cycle_t rise;
+  int before = cm.errors;
+
+  cps_build_mem(wr, 1, 0, 0x92000700u, 1, 0xf, 0, 0x0000, 115, 0, 0);
+  cps_build_mem(late, 1, 0, 0x92000740u, 1, 0xf, 0, 0x0000, 116, 0, 0);
+  cps_build_mem(rd, 0, 0, 0x92000780u, 1, 0xf, 0, 0x0000, 117, 0, 0);
+  cps_build_mem(up, 1, 0, 0x40000140u, 1, 0xf, 0, 0x0400, 118, 0, 0);
+  wr[3] = 0x84;
+  late[3] = 0x85;
+  up[3] = 0x86;
+  rx(0, wr, 4);
+  rx(0, late, 4);
+  rx(0, rd, 3);
+  rx(2, up, 4);
+  now += 20;
+  cm_model_link(0, 0, 0, now);
+  rise = now + 3;
+  for (int p = 1; p < cm.nports; p++) cm_model_link(p, 1, 1, rise);
+  CHECK(outstanding() == 0, "after a hot reset nothing must leave (%d)", outstanding());
+  CHECK(cm_model_tx(2, wr, 4, 0, rise - 1, rise + 1) == 0, "a write begun on port 2 before its link reset request ends good");
+  CHECK(cm_model_tx(2, late, 4, 0, rise + 2, rise + 2) == 1, "a write begun on port 2 after it is caught");
+  now = rise + 10;
+  CHECK(tx(0, up, 4) == 1, "a write to the upstream port after its link went down is caught");
+  cps_build_cpl(out, 0, 0, CPS_CPL_UR, 0x0000, 0, 4, 0x0000, 117, 0, 0, 0);
+  for (int p = 1; p < cm.nports; p++) cm_model_link(p, 1, 0, now);
+  CHECK(tx(2, rd, 3) == 1, "the read left over from before the hot reset is gone once the link is down");
+  for (int p = 0; p < cm.nports; p++) bring_back(p);
+  CHECK(cm.errors - before == 3, "three deliberate errors in the hot reset test, %d", cm.errors - before);
+  deliberate += 3;
+  (void)out;
+}
+
+/* Run just before the final check, which catches it */
+static void test_early_unreceived(void) {
+  uint32_t wr[4];
+  cm_cycle_t rise = now + 20;
+  cps_build_mem(wr, 1, 0, 0x93000900u, 1, 0xf, 0, 0x0000, 123, 0, 0);
+  wr[3] = 0x93;
+  cm_model_link(3, 1, 1, rise);
+  CHECK(cm_model_tx(3, wr, 4, 1, rise - 1, rise + 3) == 0, "nullified as port 3 goes down, its receipt awaited");
+  now = rise + 10;
+  cm_model_link(3, 1, 0, now);
+  CHECK(cm.nearly == 1, "the nullified write waits for its receipt (%d)", cm.nearly);
+  bring_back(3);
+  deliberate += 1;
+}
+
 int main(void) {
   cm_model_init(0, 1);
   test_codec();
@@ -1370,10 +1523,12 @@ int main(void) {
   test_uncertainty();
   test_messages();
   test_pme_owed();
+  test_link_resets();
   test_random(20000);
   test_errors_and_resets();
   enumerate();
   test_parity();
+  test_early_unreceived();
 
   CHECK(cm_model_final_check() == deliberate, "large build: %d model errors, %d deliberate", cm.errors, deliberate);
 
@@ -1392,7 +1547,10 @@ int main(void) {
   test_source_down();
   test_messages();
   test_pme_owed();
+  test_link_resets();
   test_random(5000);
+  test_hot_flight();
+  test_early_unreceived();
   CHECK(cm_model_final_check() == deliberate, "small build: %d model errors, %d deliberate", cm.errors, deliberate);
 
   printf("%d passed, %d failed\n", checks - failures, failures);

@@ -54,6 +54,7 @@ void cm_exp_add_option(cm_exp_t *exp, int port, const uint32_t *dw, int ndw, con
   option->dw = (uint32_t *)malloc((size_t)(ndw ? ndw : 1) * 4);
   memcpy(option->dw, dw, (size_t)ndw * 4);
   option->care = NULL;
+  option->cut_at = CM_INF;
   if (care) {
     option->care = (uint32_t *)malloc((size_t)(ndw ? ndw : 1) * 4);
     memcpy(option->care, care, (size_t)ndw * 4);
@@ -172,7 +173,7 @@ static int must_not_pass(const cm_exp_t *later, const cm_exp_t *earlier) {
 static int surely_leaves_at(const cm_exp_t *exp, int port) {
   if (exp->may_vanish || !exp->good_ok || exp->alt) return 0;
   for (int i = 0; i < exp->nopt; i++)
-    if (exp->opt[i].port != port) return 0;
+    if (exp->opt[i].port != port || exp->opt[i].cut_at != CM_INF) return 0;
   return exp->nopt > 0;
 }
 
@@ -260,31 +261,16 @@ static void describe_miss(int port, const uint32_t *dw, int ndw, char *why, int 
   snprintf(why, (size_t)size, "unexpected TLP [%s] at port %d", seen, port);
 }
 
-/* Port that sent a TLP, from the bus of its requester ID (completer ID of a completion)
- * in the bus ranges in force; the upstream port when no downstream range claims it */
-static int source_by_id(const uint32_t *dw, int ndw) {
-  const cm_route_regs_t *regs = cm_version_regs(cm.nversions - 1);
-  uint32_t bus = ndw > 1 ? (dw[1] >> 24) & 0xffu : 0;
-  for (int q = 1; q < cm.nports; q++)
-    if (bus >= regs->bridge[q].sec && bus <= regs->bridge[q].sub && regs->bridge[q].sec != 0) return q;
-  return 0;
+/* An option taken down with its port matches only a TLP begun by then, which may
+ * end nullified if it ended at or after that cycle. */
+static int option_allows(const cm_exp_t *exp, const cm_option_t *option, int nullified, cm_cycle_t sop,
+                         cm_cycle_t eop) {
+  if (option->cut_at == CM_INF) return nullified ? exp->nullify_ok : exp->good_ok;
+  if (sop > option->cut_at) return 0;
+  return nullified ? exp->nullify_ok || eop >= option->cut_at : exp->good_ok;
 }
 
-/* A nullified TLP that no record explains is allowed only where a reset cut it: a core
- * or hot reset, or the link of its egress or of its source going down while it was on
- * the pins or in the 32 cycles before, as a cut-through TLP of the source may still
- * start after its link reset was requested. */
-static int recent_reset(int port, const uint32_t *dw, int ndw, cm_cycle_t sop, cm_cycle_t eop) {
-  int source = source_by_id(dw, ndw);
-  for (int i = 0; i < cm.ndown_events; i++) {
-    int reset_port = cm.down_ports[i];
-    if (reset_port >= 0 && reset_port != port && reset_port != source && reset_port != 0) continue;
-    if (cm.down_events[i] >= sop - 2 * CM_LINK_FLUX && cm.down_events[i] <= eop) return 1;
-  }
-  return 0;
-}
-
-/* 0 matched (or an allowed nullified TLP with no record), 1 unexpected, 2 ordering broken */
+/* 0 matched, 1 unexpected, 2 ordering broken */
 int cm_exp_match(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_t sop, cm_cycle_t eop,
                  cm_exp_t **found, char *why, int why_size) {
   cm_exp_t *first = NULL;
@@ -298,9 +284,9 @@ int cm_exp_match(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_
       cm_exp_t *exp = cm.exp[i];
       int hit = 0;
       if (exp->src_down != pass) continue;
-      if (nullified ? !exp->nullify_ok : !exp->good_ok) continue;
       for (int j = 0; j < exp->nopt && !hit; j++)
-        hit = exp->opt[j].port == port && option_matches(&exp->opt[j], dw, ndw, nullified);
+        hit = exp->opt[j].port == port && option_allows(exp, &exp->opt[j], nullified, sop, eop) &&
+              option_matches(&exp->opt[j], dw, ndw, nullified);
       if (!hit) continue;
       if (nullified) {
         *found = exp;
@@ -321,13 +307,28 @@ int cm_exp_match(int port, const uint32_t *dw, int ndw, int nullified, cm_cycle_
   }
   if (nullified) {
     char seen[160];
-    if (recent_reset(port, dw, ndw, sop, eop)) return 0;
     cps_tlp_format(dw, ndw, seen, sizeof(seen));
     snprintf(why, (size_t)why_size, "nullified TLP [%s] at port %d, and nothing allows it to be nullified", seen, port);
     return 1;
   }
   describe_miss(port, dw, ndw, why, why_size);
   return 1;
+}
+
+/* A TLP begun on the pins before its port went down and cut there by the link
+ * going down: any record with that header at the port that it may still show as */
+cm_exp_t *cm_exp_match_cut(int port, const uint32_t *dw, int ndw, cm_cycle_t sop) {
+  for (int pass = 0; pass < 2; pass++) {
+    for (int i = 0; i < cm.nexp; i++) {
+      cm_exp_t *exp = cm.exp[i];
+      if (exp->src_down != pass) continue;
+      for (int j = 0; j < exp->nopt; j++) {
+        const cm_option_t *option = &exp->opt[j];
+        if (option->port == port && sop <= option->cut_at && option_matches(option, dw, ndw, 1)) return exp;
+      }
+    }
+  }
+  return NULL;
 }
 
 /* LINK TIME PROBES */

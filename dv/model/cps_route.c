@@ -358,6 +358,7 @@ int cm_port_state(const cm_route_regs_t *regs, int port, cm_cycle_t sop, int d3h
       return CM_PORT_OPEN_OR_BLOCKED;
     return CM_PORT_OPEN;
   }
-  if (near) return CM_PORT_BLOCKED_OR_FLUSHED;
-  return change > sop ? CM_PORT_FLUSHED : CM_PORT_BLOCKED;
+  /* routed before the port went down, so flushed there unless it had begun on it */
+  if (change > sop) return CM_PORT_FLUSHED;
+  return near ? CM_PORT_BLOCKED_OR_FLUSHED : CM_PORT_BLOCKED;
 }

@@ -79,41 +79,47 @@ module tb_link
 
   longint pme_due[$];  // cycles at which PME_TO_Ack answers are queued
 
-  // The model hears of a link going down after the switch's first edge with
-  // the link down, as TLPs that end at that edge were sent before it knew.
-  longint down_cycle;
-  bit down_pending;
-
+  // A TLP begun on tx_* is cut by the link going down. The model hears of it
+  // ahead of the edge at which the switch first samples the link down.
   function automatic void link_goes_down();
     link_up[PORT] = 1'b0;
     pme_due.delete();
     if (verbose) $display("[%0d] LINK %0d down", cycle, PORT);
-    down_cycle   = cycle;
-    down_pending = 1'b1;
+    tx_cut();
   endfunction
 
   function automatic void link_comes_up();
     link_up[PORT] = 1'b1;
     if (verbose) $display("[%0d] LINK %0d up", cycle, PORT);
-    cm_port_up(PORT, cycle);
   endfunction
 
   initial begin
     state = LINK_IS_DOWN;
     state_count = 0;
     down_delay = -1;
-    down_pending = 1'b0;
     link_state = LINK_DOWN;
     l1_ack = 1'b0;
   end
 
+  // The model is told of every change of link_rst_req and link_state as the
+  // switch samples them, ahead of the TLPs that end at the same edge.
+  int reported_rst_req = -1;
+  int reported_state = -1;
+
+  function automatic void link_report();
+    int rst_req;
+    int state_now;
+    rst_req   = int'(link_rst_req === 1'b1);
+    state_now = int'(link_state);
+    if (rst_req == reported_rst_req && state_now == reported_state) return;
+    cm_link(PORT, rst_req, state_now, cycle);
+    reported_rst_req = rst_req;
+    reported_state   = state_now;
+  endfunction
+
   // The state is stepped at the falling edge, so the switch samples each
   // new link_state at the next rising edge, whose index is cycle.
   function automatic void link_step();
-    if (down_pending) begin
-      cm_port_down(PORT, down_cycle);
-      down_pending = 1'b0;
-    end
     case (state)
       LINK_IS_DOWN: begin
         if (!link_rst_req && !link_hold_down[PORT]) begin
@@ -581,6 +587,14 @@ module tb_link
     tx_stream[PORT] = -1;
   endfunction
 
+  function automatic void tx_cut();
+    if (!tx_busy[PORT]) return;
+    if (verbose) $display("[%0d] TX %0d cut %s sop %0d", cycle, PORT, tlp_text(tx_cur), tx_cur.sop_cycle);
+    cm_tx_cut(PORT, tx_cur.dw, tx_cur.ndw, tx_cur.sop_cycle, cycle);
+    tx_busy[PORT] = 1'b0;
+    tx_stream[PORT] = -1;
+  endfunction
+
   function automatic void tx_apply_returns();
     for (int index = tx_returns.size() - 1; index >= 0; index--) begin
       if (tx_returns[index].due <= cycle) begin
@@ -731,6 +745,7 @@ module tb_link
   end
 
   always @(posedge clk) begin
+    link_report();
     if (started) begin
       pm_sample();
       rx_sample();
