@@ -410,7 +410,8 @@ static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, int o
     if (bcast) {
       for (int i = 0; i < count; i++) {
         cm_exp_t *copy = forward_record(port, seq, vc, &tlp, dw, ndw, sop, eop, &ports[i], 1, 0, 1, 0, -1, 0);
-        flush_routed(copy, flushed);
+        if (copy) copy->bcast = 1;
+        if (copy) flush_routed(copy, flushed);
       }
     } else {
       flush_routed(forward_record(port, seq, vc, &tlp, dw, ndw, sop, eop, ports, count, plan->convert, 1, 0, -1, 0),
@@ -467,6 +468,7 @@ static void rx_route(int port, const uint32_t *dw, int ndw, int nullified, int o
                              credit_uid);
         if (exp) {
           exp->overflow_maybe = overflow == 2;
+          exp->bcast = 1;
           forwards[nforwards++] = exp;
         }
         created |= exp != NULL;

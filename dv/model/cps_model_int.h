@@ -93,6 +93,7 @@ typedef struct {
   int good_ok;       /* may leave as good data */
   int nullify_ok;    /* may leave nullified */
   int src_down;      /* its ingress link went down after it was received */
+  int bcast;         /* a copy of a broadcast from the upstream port */
   int hot;           /* left over from before a hot reset */
   int ordered;
   int on_match;      /* CM_ON_* */

@@ -1488,6 +1488,38 @@ static void test_hot_flight(void) {
   (void)out;
 }
 
+/* VC1 keeps the table within a TC, and a broadcast with the posted TLPs of every TC */
+static void test_vc1_order(void) {
+  uint32_t bc[4], wr[4], wr6[4], rd[3];
+  int before = cm.errors;
+
+  cps_build_msg(bc, 0, CPS_MSG_BCAST, CPS_MSG_VENDOR1, 0, 0x0000, 0, 0, 0, 6, 0);
+  cps_build_mem(wr, 1, 0, 0x91000800u, 1, 0xf, 0, 0x0000, 120, 7, 0);
+  cps_build_mem(wr6, 1, 0, 0x91000880u, 1, 0xf, 0, 0x0000, 122, 6, 0);
+  cps_build_mem(rd, 0, 0, 0x91000840u, 1, 0xf, 0, 0x0000, 121, 7, 0);
+  wr[3] = 0x91;
+  wr6[3] = 0x92;
+  rx(0, bc, 4);
+  rx(0, rd, 3);
+  rx(0, wr, 4);
+  CHECK(tx(1, rd, 3) == 0, "a read of TC7 passes a broadcast of TC6 on VC1");
+  CHECK(tx(1, wr, 4) == 2, "a write of TC7 passing a broadcast of TC6 on VC1 is caught");
+  for (int p = 1; p < cm.nports; p++) CHECK(tx(p, bc, 4) == 0, "broadcast copy at port %d", p);
+
+  rx(0, wr, 4);
+  rx(0, bc, 4);
+  CHECK(tx(1, bc, 4) == 2, "a broadcast of TC6 passing a write of TC7 on VC1 is caught");
+  CHECK(tx(1, wr, 4) == 0, "the write");
+  for (int p = 2; p < cm.nports; p++) CHECK(tx(p, bc, 4) == 0, "broadcast copy at port %d", p);
+
+  rx(0, wr, 4);
+  rx(0, wr6, 4);
+  CHECK(tx(1, wr6, 4) == 0 && tx(1, wr, 4) == 0, "writes of TC6 and TC7 on VC1 pass each other");
+  CHECK(outstanding() == 0, "nothing left after the VC1 order test");
+  CHECK(cm.errors - before == 2, "two deliberate errors in the VC1 order test, %d", cm.errors - before);
+  deliberate += 2;
+}
+
 /* Run just before the final check, which catches it */
 static void test_early_unreceived(void) {
   uint32_t wr[4];
@@ -1524,6 +1556,7 @@ int main(void) {
   test_messages();
   test_pme_owed();
   test_link_resets();
+  test_vc1_order();
   test_random(20000);
   test_errors_and_resets();
   enumerate();
@@ -1548,6 +1581,7 @@ int main(void) {
   test_messages();
   test_pme_owed();
   test_link_resets();
+  test_vc1_order();
   test_random(5000);
   test_hot_flight();
   test_early_unreceived();

@@ -159,7 +159,7 @@ static const char *class_name(int cls) {
   return cls == CPS_CLS_P ? "posted" : cls == CPS_CLS_NP ? "non-posted" : "completion";
 }
 
-/* 1 when `later` may not leave while `earlier` from the same ingress, egress and VC (on VC1, TC) waits */
+/* 1 when `later` may not leave while `earlier` from the same ingress, egress and VC waits */
 static int must_not_pass(const cm_exp_t *later, const cm_exp_t *earlier) {
   if (earlier->cls == CPS_CLS_P) {
     if (later->cls == CPS_CLS_P) return 1;
@@ -168,6 +168,15 @@ static int must_not_pass(const cm_exp_t *later, const cm_exp_t *earlier) {
     return 1;
   }
   return later->cls == earlier->cls;
+}
+
+/* The table holds between two TLPs of one ingress and one arrival VC. On VC1 it
+ * holds within a TC, and a broadcast from the upstream port is also ordered
+ * with the posted TLPs of every other TC. */
+static int same_order_group(const cm_exp_t *later, const cm_exp_t *earlier) {
+  if (earlier->src != later->src || earlier->vc != later->vc) return 0;
+  if (later->vc != 1 || earlier->tc == later->tc) return 1;
+  return (later->bcast || earlier->bcast) && later->cls == CPS_CLS_P && earlier->cls == CPS_CLS_P;
 }
 
 static int surely_leaves_at(const cm_exp_t *exp, int port) {
@@ -181,8 +190,7 @@ int cm_order_violation(const cm_exp_t *exp, int port, char *text, int size) {
   if (!exp->ordered) return 0;
   for (int i = 0; i < cm.nexp; i++) {
     cm_exp_t *earlier = cm.exp[i];
-    if (earlier == exp || !earlier->ordered || earlier->src != exp->src || earlier->vc != exp->vc ||
-        (exp->vc == 1 && earlier->tc != exp->tc) || earlier->src_seq >= exp->src_seq ||
+    if (earlier == exp || !earlier->ordered || !same_order_group(exp, earlier) || earlier->src_seq >= exp->src_seq ||
         !surely_leaves_at(earlier, port))
       continue;
     if (must_not_pass(exp, earlier) && earlier->overflow_maybe) {
@@ -383,7 +391,7 @@ int cm_idle_cause(int port, int busy_streams, int room_vc0_ph, int room_vc0_pd, 
     int held = !partner_allows(exp, port, room);
     for (int k = 0; k < count && !held; k++) {
       const cm_exp_t *earlier = waiting[k];
-      held = earlier != exp && earlier->src == exp->src && earlier->vc == exp->vc && earlier->src_seq < exp->src_seq &&
+      held = earlier != exp && same_order_group(exp, earlier) && earlier->src_seq < exp->src_seq &&
              must_not_pass(exp, earlier);
     }
     if (held) continue;
