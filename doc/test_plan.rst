@@ -16,8 +16,9 @@ Every top-level test checks these, whatever its stimulus:
 
 - no TLP is lost or duplicated (the model's outstanding list is empty after
   the drain);
-- no ordering rule is broken within a TC (the model's ordering table, per
-  ingress, egress and VC, and on VC1 per TC);
+- no ordering rule is broken (the model's ordering table, per ingress,
+  egress and arrival VC, on VC1 per TC, with a broadcast from the upstream
+  port also ordered with the posted TLPs of every TC on VC1);
 - link-partner credits are never overrun (each link partner checks its own
   limits);
 - no parity error leaves as good data (the model accepts a nullified or
@@ -219,21 +220,45 @@ port must keep ``tx_valid`` low from a few cycles after its link goes down
 until 8 cycles after ``link_state`` leaves 0, and new TLPs are sent to it
 only 300 cycles after its return, once it can be reported up.
 
-A nullified TLP that no record of the model explains is accepted only when
-a core or hot reset, or the link of its egress or of the port that sent it,
-went down from 32 cycles before its first beat to its last beat, because a
-link reset request shows at the pins only once the link is down. The port
-that sent it is found from the bus of its requester ID (completer ID of a
-completion).
+Each link partner tells the model of every change of ``link_rst_req`` and
+``link_state`` as the switch samples them, and of every TLP begun on
+``tx_*`` that its link going down cut short. A port's slice goes down in the
+first cycle in which ``link_rst_req`` is high or ``link_state`` is 0, and
+from that cycle the model checks:
 
-A TLP that a downstream port received whole before its link went down may
-leave whole and good, end nullified or be discarded, however long after the
-link went down it reaches its egress. A TLP cut short by the link going down
-may only end nullified or be discarded. The model never expects the switch to
-complete a non-posted request from the port that went down. A TLP cut through
-from a downstream port may end nullified at any egress once that port's link
-reset is requested, so the model waits for the link to go down before it
-calls such a TLP an error.
+- a TLP queued to the port that has not begun on it is flushed, so a posted
+  TLP or a completion is discarded and a request is completed with UR at
+  its requester;
+- a TLP begun on the port by that cycle may still end there good, end
+  nullified in that cycle or later, or be cut by the link going down, and a
+  request that ends so gets no UR completion;
+- a TLP that begins on the port after that cycle, a nullified end before
+  it and the cut of a TLP begun after it are errors.
+
+A TLP cut through may end on its egress before its own receipt has been
+reported. The model then keeps the nullified or cut end until the receipt
+comes, checks it as above, and flags it at the end of the test if no such
+TLP was received. A nullified TLP that no record explains is judged only
+once the model has heard of the cycle after its last beat, because the
+reset that explains it may be reported later in the same cycle.
+
+A TLP that a downstream port received whole before its slice went down may
+leave whole and good, end nullified or be discarded, however long after it
+reaches its egress. A TLP cut short by the slice reset, which its link
+partner reports as nullified, may only end nullified or be discarded. The
+model never expects the switch to complete a non-posted request from the
+port that went down.
+
+The upstream link going down is a hot reset. Nothing more may leave at the
+upstream port, and the switch completes no request, because every slice is
+reset. A TLP expected at a downstream port may still end there, good or
+nullified, or be cut, but only if it began by the cycle in which that
+port's own ``link_rst_req`` rose. Such a TLP needs no receipt, as its
+source's slice was reset too.
+
+The model's self-test (result ``model``) holds, for each of these rules and
+for the broadcast order on VC1, a case that must be accepted and one that
+must be flagged.
 
 The reference model cannot see when a returned port is reported up. It only
 knows that the report comes no sooner than 10 cycles after the link leaves the

@@ -268,15 +268,22 @@ fail `make test`. The list below also holds what is not built or not run.
   injection state of the three hops. The round-robin arbiters of `cps_tas`,
   `cps_xbar` and `cps_cfg` and the ring FIFOs of `cps_tx_buffer`,
   `cps_cfg_source` and `cps_cfg_sink` are still written separately.
-- Reference model: a nullified TLP is accepted within 32 cycles of a reset
-  of its own egress or source port, because the model is not told when a
-  port's link reset request rises. After a hot reset the model drops every
-  TLP that it expects, so a TLP already on a downstream link that then
-  finishes good would be flagged. The model cannot tell a lost TLP from one
-  that may have overflowed the receive buffer; the testbench's own check of
-  CREDITS_ALLOCATED catches such a loss at the end of a test. The model's
-  rule that VC1 order is kept only within a TC was written with the VC1 RTL
-  change, not separately from the specification.
+- Reference model: the link partners tell the model of every change of
+  `link_rst_req` and `link_state` and of every TLP that a link going down
+  cuts, and the model checks the reset, link-down and hot reset rules from
+  the cycle in which a slice goes down (see the test plan). Where the
+  specification leaves the reading open, the model takes the looser one and
+  the question stays open: a TLP begun on a downstream port after the
+  upstream link went down but before that port's own `link_rst_req` rose
+  may still finish, a TLP cut short at its source may begin on its egress
+  after the source's slice reset and end nullified, a TLP that was being
+  sent when its port's `link_rst_req` rose may end with a nullify beat
+  although `tx_valid` is to be low while the port is not reported up, and
+  the IDO exception is checked against the posted TLPs still waiting when
+  the TLP leaves. A nullified end that waits for its TLP's receipt is
+  dropped by a core reset. The model cannot tell a lost TLP from one that
+  may have overflowed the receive buffer; the testbench's own check of
+  CREDITS_ALLOCATED catches such a loss at the end of a test.
 - Throughput: the lowest egress still moves by about 2 points between seeds
   over the 100,000-cycle window; a spread under one point needs a window
   several times longer, which we left out to keep the run short.
