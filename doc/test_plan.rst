@@ -56,6 +56,9 @@ header_flood     header-only TLPs one per cycle into a full buffer; then every
 credit_race      two ingresses racing for the last credit of an egress, one
                  NPH credit with reads granted back to back
 broadcast        a broadcast between posted writes to each downstream port
+bcast_vc1        a VC1 broadcast of TC4 between VC1 posted writes of TC5 and
+                 TC6 to each downstream port, with one egress held back in
+                 two of the four rounds
 resets           core reset, upstream and downstream link-down and Secondary
                  Bus Reset, each alone in mid-traffic, with an RX beat and an
                  APB access in the first cycle after each

@@ -1796,6 +1796,66 @@ module tb_tests
     end
   endtask
 
+  // VC1 BROADCAST: a broadcast of TC4 between posted writes of TC5 and TC6, all on
+  // VC1, to each downstream port, with one egress held back so that the copies wait
+  task automatic bcast_vc1_round(input int round, input int blocked);
+    tlp_t first[NUM_PORTS];
+    tlp_t last[NUM_PORTS];
+    tlp_t message;
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      first[port] = make_mem(1'b1, mem_base(port) + 'h800 + 'h100 * round, 16, 5, 0, ROOT_ID, round);
+      send(0, first[port]);
+    end
+    message = make_vendor_msg(ROUTE_BROADCAST, 0, 2, ROOT_ID, round, 4);
+    send(0, message);
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      last[port] = make_mem(1'b1, mem_base(port) + 'h840 + 'h100 * round, 8, 6, 0, ROOT_ID, round);
+      send(0, last[port]);
+    end
+    if (blocked != 0) begin
+      repeat (600) @(negedge clk);
+      tx_ready_pct[blocked] = 100;
+    end
+    wait_quiet();
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      int index_first;
+      int index_message;
+      int index_last;
+      index_first = arrival(port, first[port]);
+      index_message = arrival(port, message);
+      index_last = arrival(port, last[port]);
+      if (index_first < 0 || index_message < 0 || index_last < 0) begin
+        tb_error($sformatf(
+                 "VC1 broadcast round %0d, port %0d: missing (write %0d, message %0d, write %0d)",
+                 round,
+                 port,
+                 index_first,
+                 index_message,
+                 index_last
+                 ));
+      end else if (!(index_first < index_message && index_message < index_last)) begin
+        tb_error($sformatf(
+                 "VC1 broadcast round %0d, port %0d: order write %0d, message %0d, write %0d",
+                 round,
+                 port,
+                 index_first,
+                 index_message,
+                 index_last
+                 ));
+      end
+    end
+  endtask
+
+  task automatic test_bcast_vc1();
+    int blocked;
+    tx_log_enable = 1'b1;
+    for (int round = 0; round < 4; round++) begin
+      blocked = (round == 1) ? 1 : (round == 3) ? NUM_PORTS - 1 : 0;
+      if (blocked != 0) tx_ready_pct[blocked] = 0;
+      bcast_vc1_round(round, blocked);
+    end
+  endtask
+
   // RESETS: core reset, each link down alone and a hot reset, in mid-traffic
   function automatic void preload_first_beat(input int port);
     if (port == 0) rx_queue[0].push_front(cfg_request(1'b0, 0, 'h000, 0, 'hf));
@@ -2021,6 +2081,7 @@ module tb_tests
       "header_flood": test_header_flood();
       "credit_race": test_credit_race();
       "broadcast": test_broadcast();
+      "bcast_vc1": test_bcast_vc1();
       "resets": test_resets();
       "latency": test_latency();
       "throughput": test_throughput();
