@@ -313,8 +313,8 @@ is:
 - A posted TLP never passes a posted TLP.
 - A non-posted request or a completion never passes a posted TLP, except a
   completion with RO set, or a request or completion with IDO set whose ID
-  differs from that of every posted TLP ahead of it. The switch may keep such
-  a TLP in order.
+  differs from that of every posted TLP still waiting ahead of it when it
+  leaves. The switch may keep such a TLP in order.
 - A posted TLP passes non-posted requests and completions that cannot leave
   for lack of credit. Completions likewise pass non-posted requests.
 - Two TLPs of one class never pass each other, so completions with one
@@ -386,6 +386,19 @@ reset, taken when its link goes down.
   treated as down: a TLP that the switch is sending on it may end with
   ``tx_nullify``, and the TLPs queued to it are flushed as for a link that is
   down.
+- A TLP is being sent on a port when its sop was taken on ``tx_*`` by the
+  cycle in which the port's ``link_rst_req`` rises, that cycle included.
+  Such a TLP may still finish good, end with ``tx_nullify`` or be cut by the
+  link, and its remaining beats are the one exception to ``tx_valid`` being
+  low while the port is not reported up. No TLP begins on the port after
+  that cycle. A request that ends nullified or cut this way is not
+  completed by the switch.
+- In a hot reset each downstream slice goes down in the cycle in which its
+  own ``link_rst_req`` rises, and the rule above applies to it from then.
+  Nothing leaves at the upstream port after its link went down.
+- A TLP whose source slice went down before its eop was taken may begin on
+  its egress after that, and then ends with ``tx_nullify``. Whether it
+  begins or is discarded is free.
 - The first cycle in which a slice is out of reset, ``rx_ready`` and
   ``rx_fc_valid`` are high, and a beat offered in that cycle is taken. The
   first APB access after ``rst_n`` rises completes normally.
