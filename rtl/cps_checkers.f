@@ -3,6 +3,7 @@ rtl/top/cps_top_bind.sv
 rtl/rx/cps_rx_checker.sv
 rtl/rx/cps_rx_bind.sv
 rtl/buf/cps_buf_checker.sv
+rtl/buf/cps_buf_ur_checker.sv
 rtl/buf/cps_buf_bind.sv
 rtl/buf/cps_buf_free_checker.sv
 rtl/buf/cps_buf_free_bind.sv

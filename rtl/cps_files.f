@@ -29,6 +29,7 @@ rtl/buf/cps_buf_store.sv
 rtl/buf/cps_buf_voq.sv
 rtl/buf/cps_buf_stream.sv
 rtl/buf/cps_buf_vc.sv
+rtl/buf/cps_buf_ur.sv
 rtl/buf/cps_buf.sv
 rtl/ord/cps_ord_vc.sv
 rtl/ord/cps_ord_tc.sv

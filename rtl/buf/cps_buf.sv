@@ -6,14 +6,54 @@ module cps_buf
 ) (
     input  logic                                 clk,
     input  logic                                 rst_n,
+    input  logic                [ NUM_PORTS-1:0] port_up,
            cps_ingress_if.store                  ing,
            cps_voq_if.store                      voq,
            cps_accept_if.src                     acc,
            cps_stream_if.src                     strm  [NUM_VC],
+           cps_hdr_if.src                        ur,              // flushed requests to the local sink
     output logic                [NUM_EGRESS-1:0] queued           // some TLP here is still to be sent to the egress
 );
 
   logic [NUM_VC-1:0][NUM_EGRESS-1:0] vc_queued;
+
+  // FLUSHED EGRESSES
+  // Non-posted requests to a port that is not reported up leave their queues for the UR set.
+  logic [NUM_EGRESS-1:0] flush_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      flush_q <= '0;
+    end else begin
+      flush_q <= {1'b0, ~port_up};  // the local port is never flushed
+    end
+  end
+
+  // UR SET
+  logic [NUM_VC-1:0]                         move_valid;
+  logic [NUM_VC-1:0][        HEAD_IDX_W-1:0] move_entry;
+  logic [NUM_VC-1:0]                         ur_read_valid;
+  logic [        HEAD_IDX_W-1:0]             ur_read_entry;
+  logic [NUM_VC-1:0][BEAT_W+BEAT_DW-1:0]     ur_read_beat;
+  logic [NUM_VC-1:0]                         release_valid;
+  logic [        HEAD_IDX_W-1:0]             release_entry;
+  logic [NUM_VC-1:0]                         release_ready;
+
+  cps_buf_ur #(
+      .PORT(PORT)
+  ) u_ur (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .move_valid   (move_valid),
+      .move_entry   (move_entry),
+      .read_valid   (ur_read_valid),
+      .read_entry   (ur_read_entry),
+      .read_beat    (ur_read_beat),
+      .release_valid(release_valid),
+      .release_entry(release_entry),
+      .release_ready(release_ready),
+      .ur           (ur)
+  );
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_vc
     localparam int ENTRIES = vc == 0 ? HEAD_ENTRIES_VC0 : HEAD_ENTRIES_VC1;
@@ -43,6 +83,8 @@ module cps_buf
     cps_desc_t                  entry_desc    [   ENTRIES];
     logic      [   ENTRIES-1:0] entry_stored;
     logic      [   ENTRIES-1:0] entry_killed;
+    logic      [   ENTRIES-1:0] entry_flush;
+    logic      [   ENTRY_W-1:0] vc_move_entry;
 
     cps_buf_vc #(
         .PORT   (PORT),
@@ -53,6 +95,7 @@ module cps_buf
     ) u_vc (
         .clk          (clk),
         .rst_n        (rst_n),
+        .flush        (flush_q),
         .wr_valid     (wr_valid),
         .wr_beat      (ing.wr_beat),
         .wr_desc      (ing.wr_desc),
@@ -85,6 +128,15 @@ module cps_buf
         .entry_desc   (entry_desc),
         .entry_stored (entry_stored),
         .entry_killed (entry_killed),
+        .entry_flush  (entry_flush),
+        .move_valid   (move_valid[vc]),
+        .move_entry   (vc_move_entry),
+        .ur_read_valid(ur_read_valid[vc]),
+        .ur_read_entry(ENTRY_W'(ur_read_entry)),
+        .ur_read_beat (ur_read_beat[vc]),
+        .release_valid(release_valid[vc]),
+        .release_entry(ENTRY_W'(release_entry)),
+        .release_ready(release_ready[vc]),
         .acc_valid    (acc.acc_valid[vc]),
         .acc_egress   (acc.acc_egress[vc]),
         .acc_cls      (acc.acc_cls[vc]),
@@ -111,6 +163,7 @@ module cps_buf
     end
 
     assign vc_queued[vc] = queued_here;
+    assign move_entry[vc] = HEAD_IDX_W'(vc_move_entry);
 
     // QUEUE STATE FOR THE ORDERING UNIT
     assign voq.enq_entry[vc] = HEAD_IDX_W'(enq_index);
@@ -138,7 +191,7 @@ module cps_buf
       // Lanes by entry exist on VC1 only
       logic unused_entries;
       always_comb begin
-        unused_entries = ^{entry_head, entry_stored, entry_killed};
+        unused_entries = ^{entry_head, entry_stored, entry_killed, entry_flush};
         for (int entry = 0; entry < ENTRIES; entry++) begin
           unused_entries ^= ^entry_desc[entry];
         end
@@ -146,7 +199,7 @@ module cps_buf
     end else begin : g_entries
       assign voq.tc_head   = entry_head;
       assign voq.tc_stored = entry_stored;
-      assign voq.tc_killed = entry_killed;
+      assign voq.tc_killed = entry_killed | entry_flush;
       for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
         assign voq.tc_desc[entry] = entry_desc[entry];
       end

@@ -66,6 +66,10 @@ bind cps_buf_vc cps_buf_checker #(
     .bcast_valid     (bcast_valid),
     .bcast_pending   (bcast_pending),
     .deq_killed      (deq_killed),
+    .move_valid      (move_valid),
+    .move_stored     (entry_stored[move_entry]),
+    .move_np         (deq_cls == cps_pkg::CLS_NP && !deq_bcast),
+    .move_flushed    (flush[deq_egress]),
     .enq_valid       (enq_valid),
     .enq_list        (u_voq.enq_list),
     .acc_list        (u_voq.acc_list),
@@ -86,4 +90,23 @@ bind cps_buf_vc cps_buf_checker #(
     .strm_desc_par   (strm_desc_par),
     .strm_abort      (strm_abort),
     .strm_ready      (strm_ready)
+);
+
+// Binds the UR set assertions into every ingress buffer.
+bind cps_buf_ur cps_buf_ur_checker u_checker (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .move_valid   (move_valid),
+    .move_entry   (move_entry),
+    .set_vc0      (g_vc[0].set_q),
+    .set_vc1      (g_vc[1].set_q),
+    .read_valid   (read_valid),
+    .read_entry   (read_entry),
+    .release_valid(release_valid),
+    .release_entry(release_entry),
+    .release_ready(release_ready),
+    .offering     (state_q == UR_OFFER),
+    .ur_valid     (ur.valid),
+    .ur_hdr       (ur.hdr),
+    .ur_ready     (ur.ready)
 );

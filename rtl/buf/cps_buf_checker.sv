@@ -89,6 +89,10 @@ module cps_buf_checker
     input logic                  bcast_valid,
     input logic [NUM_EGRESS-1:0] bcast_pending,
     input logic                  deq_killed,
+    input logic                  move_valid,
+    input logic                  move_stored,
+    input logic                  move_np,
+    input logic                  move_flushed,
     input logic                  enq_valid,
     input logic [    LIST_W-1:0] enq_list,
     input logic [    LIST_W-1:0] acc_list,
@@ -417,6 +421,12 @@ module cps_buf_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acc_valid && acc_bcast |-> bcast_valid && bcast_pending[acc_egress])
   else $error("cps_buf: broadcast accept for a copy that is not pending");
+
+  // Only a stored request to a flushed egress leaves its queue for the UR set
+  a_move_flushed_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) move_valid |-> deq_killed && move_stored && move_np
+      && move_flushed)
+  else $error("cps_buf: a TLP moved to the UR set that is not a stored request to a flushed egress");
 
   a_kill_without_accept :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) deq_killed |-> !acc_valid)

@@ -28,6 +28,7 @@ module cps_buf_stream
     input  logic        [        CELL_W-1:0] state_read_first_cell,
     output logic        [        CELL_W-1:0] link_read_cell,
     input  logic        [        CELL_W-1:0] link_read_next,
+    input  logic                             head_read_hold,         // the head store is read for a UR handover
     output logic                             head_read_valid,
     output logic        [       ENTRY_W-1:0] head_read_entry,
     input  logic        [  BEAT_STORE_W-1:0] head_read_beat,
@@ -169,7 +170,8 @@ module cps_buf_stream
   assign cell_two = written - cell_beat >= BEATS_W'(2);
   assign cell_last = cell_beat + BEATS_W'(cell_two);
 
-  assign head_step = seq_active && fetch_beat == '0 && space != '0 && (seq_beats != BEATS_W'(1) || ended);
+  assign head_step = seq_active && fetch_beat == '0 && space != '0 && !head_read_hold
+      && (seq_beats != BEATS_W'(1) || ended);
   assign cell_ready = seq_active && read_phase && cell_beat < written
       && (ended || (cell_two && cell_last != seq_beats - 1'b1))
       && space >= (FIFO_W + 2)'(fetch_beat == '0) + (FIFO_W + 2)'(cell_two) + 1'b1;

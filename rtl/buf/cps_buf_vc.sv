@@ -12,6 +12,9 @@ module cps_buf_vc
     input logic clk,
     input logic rst_n,
 
+    // EGRESSES WHOSE NON-POSTED REQUESTS ARE FLUSHED
+    input logic [NUM_EGRESS-1:0] flush,
+
     // BEAT WRITE
     input logic        wr_valid,
     input cps_beat_t   wr_beat,
@@ -53,6 +56,17 @@ module cps_buf_vc
     output cps_desc_t                  entry_desc   [   ENTRIES],
     output logic      [   ENTRIES-1:0] entry_stored,
     output logic      [   ENTRIES-1:0] entry_killed,
+    output logic      [   ENTRIES-1:0] entry_flush,
+
+    // UR SET: MOVES IN, HEADER READS AND RELEASES
+    output logic                           move_valid,
+    output logic      [     ENTRY_W-1:0]   move_entry,
+    input  logic                           ur_read_valid,
+    input  logic      [     ENTRY_W-1:0]   ur_read_entry,
+    output logic      [BEAT_W+BEAT_DW-1:0] ur_read_beat,
+    input  logic                           release_valid,
+    input  logic      [     ENTRY_W-1:0]   release_entry,
+    output logic                           release_ready,
 
     // ACCEPT
     input logic              acc_valid,
@@ -88,6 +102,9 @@ module cps_buf_vc
   logic                             kill_valid;
   logic        [       ENTRY_W-1:0] kill_entry;
   logic                             kill_ready;
+  logic                             voq_kill_valid;
+  logic        [       ENTRY_W-1:0] voq_kill_entry;
+  logic                             voq_kill_ready;
 
   // QUEUES TO STREAM
   logic                             pop_valid;
@@ -109,6 +126,8 @@ module cps_buf_vc
   logic                             head_read_valid;
   logic        [       ENTRY_W-1:0] head_read_entry;
   logic        [  BEAT_STORE_W-1:0] head_read_beat;
+  logic                             stream_read_valid;
+  logic        [       ENTRY_W-1:0] stream_read_entry;
   logic                             cell_read_valid;
   logic        [        CELL_W-1:0] cell_read_index;
   logic        [2*BEAT_STORE_W-1:0] cell_read_data;
@@ -118,6 +137,18 @@ module cps_buf_vc
   logic        [       ENTRY_W-1:0] tlp_free_entry;
   logic                             cell_free_valid_q;
   logic        [        CELL_W-1:0] cell_free_index_q;
+
+  // UR SET ACCESS
+  // A release frees the entry through the killed TLP walker, ahead of a killed head. A header
+  // read takes the head store's read port, and the stream holds its head read for that cycle.
+  assign kill_valid      = voq_kill_valid || release_valid;
+  assign kill_entry      = release_valid ? release_entry : voq_kill_entry;
+  assign voq_kill_ready  = kill_ready && !release_valid;
+  assign release_ready   = kill_ready;
+  assign head_read_valid = stream_read_valid || ur_read_valid;
+  assign head_read_entry = ur_read_valid ? ur_read_entry : stream_read_entry;
+  assign ur_read_beat    = head_read_beat;
+  assign move_entry      = voq_kill_entry;
 
   // CELL FREE REGISTER
   // A cell freed by the stream reaches the free list a cycle later, while
@@ -162,6 +193,7 @@ module cps_buf_vc
       .desc_read_par        (desc_read_par),
       .kill_valid           (kill_valid),
       .kill_entry           (kill_entry),
+      .kill_flushed         (release_valid),
       .kill_ready           (kill_ready),
       .read_phase           (read_phase),
       .state_read_entry     (state_read_entry),
@@ -193,6 +225,7 @@ module cps_buf_vc
   ) u_voq (
       .clk            (clk),
       .rst_n          (rst_n),
+      .flush          (flush),
       .enq_valid      (enq_valid),
       .enq_entry      (enq_entry),
       .enq_desc       (enq_desc),
@@ -207,9 +240,10 @@ module cps_buf_vc
       .acc_cls        (acc_cls),
       .acc_tc         (acc_tc),
       .acc_bcast      (acc_bcast),
-      .kill_valid     (kill_valid),
-      .kill_entry     (kill_entry),
-      .kill_ready     (kill_ready),
+      .kill_valid     (voq_kill_valid),
+      .kill_entry     (voq_kill_entry),
+      .kill_ready     (voq_kill_ready),
+      .move_valid     (move_valid),
       .pop_valid      (pop_valid),
       .pop_entry      (pop_entry),
       .pop_desc       (pop_desc),
@@ -227,6 +261,7 @@ module cps_buf_vc
       .bcast_stored   (bcast_stored),
       .entry_head     (entry_head),
       .entry_desc     (entry_desc),
+      .entry_flush    (entry_flush),
       .deq_valid      (deq_valid),
       .deq_entry      (deq_entry),
       .deq_egress     (deq_egress),
@@ -256,8 +291,9 @@ module cps_buf_vc
       .state_read_first_cell(state_read_first_cell),
       .link_read_cell       (link_read_cell),
       .link_read_next       (link_read_next),
-      .head_read_valid      (head_read_valid),
-      .head_read_entry      (head_read_entry),
+      .head_read_hold       (ur_read_valid),
+      .head_read_valid      (stream_read_valid),
+      .head_read_entry      (stream_read_entry),
       .head_read_beat       (head_read_beat),
       .cell_read_valid      (cell_read_valid),
       .cell_read_index      (cell_read_index),

@@ -10,6 +10,9 @@ module cps_buf_voq
     input logic clk,
     input logic rst_n,
 
+    // EGRESSES WHOSE NON-POSTED REQUESTS ARE FLUSHED
+    input logic [NUM_EGRESS-1:0] flush,
+
     // ENQUEUE
     input logic                    enq_valid,
     input logic      [ENTRY_W-1:0] enq_entry,
@@ -30,10 +33,11 @@ module cps_buf_voq
     input logic [  TC_W-1:0] acc_tc,
     input logic              acc_bcast,
 
-    // SELF POP OF A KILLED HEAD
+    // SELF POP OF A KILLED HEAD, OR OF A FLUSHED REQUEST INTO THE UR SET
     output logic               kill_valid,
     output logic [ENTRY_W-1:0] kill_entry,
     input  logic               kill_ready,
+    output logic               move_valid,
 
     // POP INTO THE STREAM
     output logic                    pop_valid,
@@ -57,6 +61,7 @@ module cps_buf_voq
     // HEADS OF THE LANES BY ENTRY
     output logic      [ENTRIES-1:0] entry_head,
     output cps_desc_t               entry_desc[ENTRIES],
+    output logic      [ENTRIES-1:0] entry_flush,  // a request to a flushed egress, on VC1 only
 
     // DEQUEUE REPORT
     output logic               deq_valid,
@@ -118,17 +123,31 @@ module cps_buf_voq
   logic [NUM_EGRESS-1:0] pending_after;
   logic                  bcast_last;
   logic [   ENTRY_W-1:0] second_after;
+  logic                  self_pop;
 
   assign enq_list = enq_desc.bcast ? LIST_W'(BCAST_LIST) : list_of(enq_desc.egress, enq_desc.cls, enq_desc.tc);
   assign acc_list = acc_bcast ? LIST_W'(BCAST_LIST) : list_of(acc_egress, acc_cls, acc_tc);
   assign pending_after = pending & ~(NUM_EGRESS'(1) << acc_egress);
   assign bcast_last = acc_bcast && pending_after == '0;
-  assign pop_list_valid = (acc_valid && (!acc_bcast || bcast_last)) || kill_valid;
+  assign pop_list_valid = (acc_valid && (!acc_bcast || bcast_last)) || self_pop;
   assign pop_list = acc_valid ? acc_list : kill_list;
   // Each list keeps the entry behind its head in a register, so a pop reads
   // only the link after it on the way.
   assign desc_read_entry = list_second[pop_list];
   assign second_after = next_entry[desc_read_entry];
+
+  // FLUSHED REQUESTS
+  // A non-posted head whose egress is flushed shows as killed, so the ordering unit stops
+  // offering it. Once stored it leaves its queue as a killed head does, but keeps its entry,
+  // cells and credits in the UR set until its UR record has been handed over.
+  logic [NUM_QUEUES-1:0] flush_head;
+
+  always_comb begin
+    for (int queue = 0; queue < NUM_QUEUES; queue++) begin
+      flush_head[queue] = list_count[queue] != '0 && (queue / LANES) % NUM_CLS == int'(CLS_NP)
+          && flush[queue/(NUM_CLS*LANES)];
+    end
+  end
 
   // KILLED HEAD SELECTION
   logic [NUM_QUEUES-1:0] kill_candidate;
@@ -139,7 +158,8 @@ module cps_buf_voq
 
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      kill_candidate[queue] = list_count[queue] != '0 && entry_killed[list_head[queue]] && kill_age[queue] == KILL_AGE;
+      kill_candidate[queue] = list_count[queue] != '0 && kill_age[queue] == KILL_AGE
+          && (entry_killed[list_head[queue]] ? kill_ready : flush_head[queue] && entry_stored[list_head[queue]]);
     end
   end
 
@@ -163,8 +183,10 @@ module cps_buf_voq
   end
 
   assign kill_list  = list_of(kill_egress, kill_cls, kill_tc);
-  assign kill_valid = kill_found && !acc_valid && kill_ready;
   assign kill_entry = list_head[kill_list];
+  assign self_pop   = kill_found && !acc_valid;
+  assign kill_valid = self_pop && entry_killed[kill_entry];
+  assign move_valid = self_pop && !entry_killed[kill_entry];
 
   // LIST UPDATE
   logic [LIST_SLOTS-1:0] enq_here;
@@ -237,7 +259,7 @@ module cps_buf_voq
       end
     end else begin
       for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-        if (pop_here[queue] || list_count[queue] == '0 || !entry_killed[list_head[queue]]) begin
+        if (pop_here[queue] || list_count[queue] == '0 || !(entry_killed[list_head[queue]] || flush_head[queue])) begin
           kill_age[queue] <= '0;
         end else if (kill_age[queue] != KILL_AGE) begin
           kill_age[queue] <= kill_age[queue] + 1'b1;
@@ -307,12 +329,13 @@ module cps_buf_voq
         assign head_entry[egress][cls]  = list_head[LIST];
         assign head_desc[egress][cls]   = list_desc[LIST];
         assign head_stored[egress][cls] = head_valid[egress][cls] && entry_stored[list_head[LIST]];
-        assign head_killed[egress][cls] = head_valid[egress][cls] && entry_killed[list_head[LIST]];
+        assign head_killed[egress][cls] = head_valid[egress][cls] && (entry_killed[list_head[LIST]] || flush_head[LIST]);
       end
     end
 
     for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-      assign entry_desc[entry] = '0;
+      assign entry_desc[entry]  = '0;
+      assign entry_flush[entry] = 1'b0;
     end
 
     // The successor's descriptor is read from the store on every pop
@@ -349,8 +372,15 @@ module cps_buf_voq
       end
     end
 
+    // The ordering unit looks only at queue heads, so a stale descriptor of a free entry is harmless
+    logic [(1<<PORT_W)-1:0] flush_slot;  // one slot for every egress number
+
+    assign flush_slot = (1 << PORT_W)'(flush);
+
     for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-      assign entry_desc[entry] = entry_desc_q[entry];
+      assign entry_desc[entry]  = entry_desc_q[entry];
+      assign entry_flush[entry] = entry_desc_q[entry].cls == CLS_NP && !entry_desc_q[entry].bcast
+          && flush_slot[entry_desc_q[entry].egress];
     end
 
     // Descriptors are never read back from the store
@@ -387,12 +417,12 @@ module cps_buf_voq
   assign bcast_stored = bcast_valid && entry_stored[list_head[BCAST_LIST]];
 
   // DEQUEUE REPORT
-  assign deq_valid = acc_valid || kill_valid;
+  assign deq_valid = acc_valid || self_pop;
   assign deq_entry = acc_valid ? list_head[acc_list] : kill_entry;
   assign deq_egress = acc_valid ? acc_egress : kill_egress;
   assign deq_cls = acc_valid ? acc_cls : kill_cls;
   assign deq_tc = LANES == 1 ? '0 : acc_valid ? acc_tc : kill_tc;
   assign deq_bcast = acc_valid && acc_bcast;
-  assign deq_killed = kill_valid;
+  assign deq_killed = self_pop;
 
 endmodule

@@ -46,6 +46,7 @@ module cps_cfg
     cps_event_if.cfg    rx_event    [NUM_PORTS],
     cps_event_if.cfg    fabric_event,
     cps_hdr_if.cfg      ur_req      [NUM_PORTS],
+    cps_hdr_if.cfg      ur_flush    [NUM_PORTS],  // flushed requests from the ingress buffers
     cps_egress_if.sink  lsink,
     cps_credit_if.owner lsink_crd,
     cps_cand_if.src     lcand,
@@ -153,10 +154,9 @@ module cps_cfg
   logic       [   FUNC_W-1:0] sink_event_func;
   cfg_event_t                 flush_event;
   logic       [   FUNC_W-1:0] flush_event_func;
-  logic                       record_valid;
-  cpl_info_t                  record_info;
-  logic       [   PORT_W-1:0] record_port;
-  logic                       record_ready;
+  logic       [NUM_PORTS-1:0] record_valid;
+  cpl_info_t                  record_info     [NUM_PORTS];
+  logic       [NUM_PORTS-1:0] record_ready;
   logic       [NUM_PORTS-1:0] sink_queued;
   logic       [NUM_PORTS-1:0] source_queued;
   logic                       rx_msg_valid;
@@ -171,13 +171,13 @@ module cps_cfg
       .lsink           (lsink),
       .lsink_crd       (lsink_crd),
       .ur_req          (ur_req),
+      .ur_flush        (ur_flush),
       .cpl_space       (cpl_space),
       .link_valid      (link_valid),
       .link_req        (link_req),
       .link_grant      (link_grant),
       .record_valid    (record_valid),
       .record_info     (record_info),
-      .record_port     (record_port),
       .record_ready    (record_ready),
       .queued          (sink_queued),
       .msg_valid       (rx_msg_valid),
@@ -394,7 +394,6 @@ module cps_cfg
       .tc_vc1          (tc_vc1_q),
       .record_valid    (record_valid),
       .record_info     (record_info),
-      .record_port     (record_port),
       .record_ready    (record_ready),
       .msg_valid       (msg_valid),
       .msg             (msg),

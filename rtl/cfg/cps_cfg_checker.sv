@@ -35,11 +35,16 @@ module cps_cfg_checker
     input logic      [ NUM_PORTS-1:0]                 ur_ready,
     input logic      [ NUM_PORTS-1:0][         127:0] ur_hdr,
     input logic      [ NUM_PORTS-1:0][    PORT_W-1:0] ur_port,
-    input logic                                       record_valid,
-    input logic                                       record_ready,
-    input cpl_info_t                                  record_info,
-    input logic      [    PORT_W-1:0]                 record_port,
-    input logic                                       record_full,
+    input logic      [ NUM_PORTS-1:0]                 ur_room,
+    input logic      [ NUM_PORTS-1:0]                 flush_valid,
+    input logic      [ NUM_PORTS-1:0]                 flush_ready,
+    input logic      [ NUM_PORTS-1:0][    PORT_W-1:0] flush_port,
+    input logic      [ NUM_PORTS-1:0]                 take_to,
+    input logic      [ NUM_PORTS-1:0]                 record_room,
+    input logic      [ NUM_PORTS-1:0]                 record_flush_room,
+    input logic      [ NUM_PORTS-1:0]                 record_valid,
+    input logic      [ NUM_PORTS-1:0]                 record_ready,
+    input cpl_info_t                                  record_info      [NUM_PORTS],
 
     // LOCAL SOURCE
     input logic                      src_head_valid,
@@ -47,10 +52,10 @@ module cps_cfg_checker
     input logic                      src_head_vc,
     input logic      [CPL_CNT_W-1:0] src_count,
     input logic      [CPL_CNT_W-1:0] src_reserved,
-    input logic      [   PORT_W-1:0] src_record_egress,
-    input logic                      src_record_vc,
+    input logic      [NUM_PORTS-1:0] src_record_vc,
     input logic      [   NUM_VC-1:0] src_pop_vc,
     input logic      [   NUM_VC-1:0] src_record_pop_vc,
+    input logic      [NUM_PORTS-1:0] src_record_pop,
     input logic                      src_record_slot  [NUM_EGRESS][NUM_VC],
     input logic      [   NUM_VC-1:0] acc_valid,
     input logic      [   PORT_W-1:0] acc_egress       [    NUM_VC],
@@ -155,19 +160,34 @@ module cps_cfg_checker
   end
 
   // UR RECORDS
-  record_held :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) record_valid && !record_ready |=> record_valid && $stable(
-      {record_info, record_port}
-  ));
+  // One handover is taken a cycle, from an ingress buffer in its registered turn or else from an
+  // egress port, and only into a free record of its requester port.
+  flush_one_turn :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(flush_ready));
 
-  record_to_link_port :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) record_valid |-> record_port < PORT_W'(NUM_PORTS));
+  record_one_take :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(take_to)
+      && !(|(flush_valid & flush_ready) && ur_ready != '0));
 
   record_taken_only_with_room :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) record_full |-> ur_ready == '0);
+  assert property (disable iff (!pcie_rst_n || !reset_seen) (take_to & ~record_room) == '0 && (ur_ready & ~ur_room) == '0
+      && (flush_valid & flush_ready & ~record_flush_room) == '0);
 
-  record_completion_is_ur :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) record_valid |-> record_info.ur);
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_record
+    cpl_info_t info;
+    assign info = record_info[port];
+
+    record_held :
+    assert property (disable iff (!pcie_rst_n || !reset_seen) record_valid[port] && !record_ready[port] |=>
+        record_valid[port] && $stable(info));
+
+    record_completion_is_ur :
+    assert property (disable iff (!pcie_rst_n || !reset_seen) record_valid[port] |-> info.ur);
+
+    // A buffer hands over only the requests it received itself
+    flush_from_own_port :
+    assert property (disable iff (!pcie_rst_n || !reset_seen) flush_valid[port] |-> flush_port[port] == PORT_W'(port));
+  end
 
   // LOCAL SOURCE
   source_count_bound :
@@ -177,7 +197,17 @@ module cps_cfg_checker
   assert property (disable iff (!pcie_rst_n || !reset_seen) cpl_valid |-> src_count < src_reserved);
 
   source_single_pop :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(src_pop_vc) && $onehot0(src_record_pop_vc));
+  assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(src_pop_vc));
+
+  // Records of different ports may leave together, one on each VC, each popped once
+  source_record_pop_count :
+  assert property (disable iff (!pcie_rst_n || !reset_seen) $countones(src_record_pop) == $countones(src_record_pop_vc));
+
+  logic [(1<<PORT_W)-1:0] record_valid_slot;  // one slot for every egress number
+  logic [(1<<PORT_W)-1:0] record_vc_slot;
+
+  assign record_valid_slot = (1 << PORT_W)'(record_valid);
+  assign record_vc_slot    = (1 << PORT_W)'(src_record_vc);
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_src_vc
     source_pop_matches_head :
@@ -186,7 +216,7 @@ module cps_cfg_checker
 
     source_pop_matches_record :
     assert property (disable iff (!pcie_rst_n || !reset_seen) src_record_pop_vc[vc] |->
-        record_valid && src_record_egress == acc_egress[vc] && src_record_vc == 1'(vc));
+        int'(acc_egress[vc]) < NUM_PORTS && record_valid_slot[acc_egress[vc]] && record_vc_slot[acc_egress[vc]] == 1'(vc));
 
     // The only posted candidate is the message entry, in the upstream port's VC0 slot.
     source_accept_is_completion_or_message :
@@ -249,9 +279,14 @@ module cps_cfg_checker
     end
   end
 
-  // One slot for the queue head and one for the UR record at most
+  // One slot for the queue head, and one for each port's UR record at most
   source_one_candidate :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(elig_flat & ~record_flat & ~msg_flat) && $onehot0(record_flat));
+  assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(elig_flat & ~record_flat & ~msg_flat));
+
+  for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_record_slot
+    source_one_record_slot :
+    assert property (disable iff (!pcie_rst_n || !reset_seen) !(src_record_slot[egress][0] && src_record_slot[egress][1]));
+  end
 
   source_record_slot_eligible :
   assert property (disable iff (!pcie_rst_n || !reset_seen) (record_flat & ~elig_flat) == '0);
@@ -265,7 +300,7 @@ module cps_cfg_checker
     if (!pcie_rst_n) begin
       head_waiting_q <= 1'b0;
     end else begin
-      head_waiting_q <= src_head_valid && !source_pop && !record_ready;
+      head_waiting_q <= src_head_valid && !source_pop && record_ready == '0;
     end
     head_egress_q <= src_head_egress;
     head_vc_q     <= src_head_vc;
@@ -274,36 +309,39 @@ module cps_cfg_checker
   source_head_offered :
   assert property (disable iff (!pcie_rst_n || !reset_seen) head_waiting_q |-> cand_elig[head_egress_q][head_vc_q][CLS_CPL]);
 
-  logic [(1<<PORT_W)-1:0] port_up_slot;
-  logic                   record_port_up;
-  logic                   record_waiting_q;
-  logic [     PORT_W-1:0] record_egress_q;
-  logic                   record_vc_q;
+  logic [NUM_PORTS-1:0] record_waiting_q;
+  logic [NUM_PORTS-1:0] record_vc_q;
+  logic                 record_any_pop;
 
-  assign port_up_slot   = (1 << PORT_W)'(port_up);
-  assign record_port_up = port_up_slot[record_port];
+  assign record_any_pop = record_ready != '0;
 
   always_ff @(posedge clk) begin
     if (!pcie_rst_n) begin
-      record_waiting_q <= 1'b0;
+      record_waiting_q <= '0;
     end else begin
-      record_waiting_q <= record_valid && record_port_up && !source_pop && !record_ready;
+      record_waiting_q <= source_pop || record_any_pop ? '0 : record_valid & port_up;
     end
-    record_egress_q <= src_record_egress;
-    record_vc_q     <= src_record_vc;
+    record_vc_q <= src_record_vc;
   end
 
-  source_record_offered :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) record_waiting_q |-> cand_elig[record_egress_q][record_vc_q][CLS_CPL]);
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_record_offer
+    logic [NUM_VC*NUM_CLS-1:0] slot_flat;
 
-  // A record whose port is not reported up is never offered, and it is popped without an accept
-  // only when no offer of it can still be granted or accepted
-  source_record_down_withheld :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) record_valid && !record_port_up |=> record_flat == '0);
+    assign slot_flat = record_flat[port*NUM_VC*NUM_CLS+:NUM_VC*NUM_CLS];
 
-  source_record_drop_unanswered :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) record_ready && src_record_pop_vc == '0 |->
-      !record_port_up && record_flat == '0 && $past(record_flat == '0));
+    source_record_offered :
+    assert property (disable iff (!pcie_rst_n || !reset_seen) record_waiting_q[port] |->
+        cand_elig[port][record_vc_q[port]][CLS_CPL]);
+
+    // A record whose port is not reported up is never offered, and it is popped without an
+    // accept only when no offer of it can still be granted or accepted
+    source_record_down_withheld :
+    assert property (disable iff (!pcie_rst_n || !reset_seen) record_valid[port] && !port_up[port] |=> slot_flat == '0);
+
+    source_record_drop_unanswered :
+    assert property (disable iff (!pcie_rst_n || !reset_seen) record_ready[port] && !src_record_pop[port] |->
+        !port_up[port] && slot_flat == '0 && $past(slot_flat == '0));
+  end
 
   // A completion is never offered in the cycle after it was queued, so the routing copy of a
   // configuration write has been updated before its completion can be granted.

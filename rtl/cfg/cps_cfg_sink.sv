@@ -10,6 +10,7 @@ module cps_cfg_sink
     cps_egress_if.sink  lsink,
     cps_credit_if.owner lsink_crd,
     cps_hdr_if.cfg      ur_req   [NUM_PORTS],
+    cps_hdr_if.cfg      ur_flush [NUM_PORTS],
 
     // REGISTER PORT
     input  logic      cpl_space,
@@ -17,11 +18,10 @@ module cps_cfg_sink
     output link_req_t link_req,
     input  logic      link_grant,
 
-    // UR RECORDS TO THE LOCAL SOURCE
-    output logic                   record_valid,
-    output cpl_info_t              record_info,
-    output logic      [PORT_W-1:0] record_port,
-    input  logic                   record_ready,
+    // UR RECORDS TO THE LOCAL SOURCE, BY REQUESTER PORT
+    output logic      [NUM_PORTS-1:0] record_valid,
+    output cpl_info_t                 record_info [NUM_PORTS],
+    input  logic      [NUM_PORTS-1:0] record_ready,
 
     // PORTS THAT QUEUED ENTRIES WILL COMPLETE TO
     output logic [NUM_PORTS-1:0] queued,
@@ -40,9 +40,10 @@ module cps_cfg_sink
 
   localparam int HDR_DW = 4;
   localparam int NP_PTR_W = $clog2(SINK_ENTRIES);
-  localparam int RECORDS = 8;  // flushed requests waiting for their UR completion
-  localparam int RECORD_PTR_W = $clog2(RECORDS);
-  localparam int RECORD_CNT_W = $clog2(RECORDS + 1);
+  localparam int PORT_RECORDS = 4;  // flushed requests of one requester port waiting for their UR completion
+  localparam int FLUSH_RECORDS = 2;  // of them, those an ingress buffer may fill
+  localparam int RECORD_PTR_W = $clog2(PORT_RECORDS);
+  localparam int RECORD_CNT_W = $clog2(PORT_RECORDS + 1);
 
   // CREDITS, one pool per class shared by both VCs
   // A class reports its free entries, and the scheduler takes off the grant still in flight.
@@ -257,30 +258,59 @@ module cps_cfg_sink
 
   assign release_np_pop = np_pop;
 
-  // FLUSHED REQUESTS FROM PORTS WHOSE LINK WENT DOWN
+  // FLUSHED REQUESTS
+  // The ingress buffers hand over the requests that left the queues of a port that is not
+  // reported up, and the egress ports those that were in their egress buffers when the link went
+  // down. Each is taken only while its requester port has a free record, so a port whose partner
+  // holds its completions back never takes the records of another port. An ingress buffer fills
+  // only half of them, because its requests wait in its own UR set, while an egress port's
+  // request holds up the rest of its buffer.
   logic [NUM_PORTS-1:0]             ur_valid;
   logic [NUM_PORTS-1:0][     127:0] ur_hdr;
   logic [NUM_PORTS-1:0][PORT_W-1:0] ur_port;
   logic [NUM_PORTS-1:0]             ur_ready;
+  logic [NUM_PORTS-1:0]             ur_room;
+  logic [NUM_PORTS-1:0]             ur_open;
   logic [NUM_PORTS-1:0]             ur_pick;
   logic [NUM_PORTS-1:0]             ur_next_q;  // one-hot round-robin pointer
   logic [        127:0]             ur_pick_hdr;
   logic [   PORT_W-1:0]             ur_pick_port;
   logic                             ur_take;
+  logic [NUM_PORTS-1:0]             flush_valid;
+  logic [NUM_PORTS-1:0][     127:0] flush_hdr;
+  logic [NUM_PORTS-1:0][PORT_W-1:0] flush_port;
+  logic [NUM_PORTS-1:0]             flush_ready_q;  // one-hot turn of an ingress buffer
+  logic [NUM_PORTS-1:0]             flush_take;
+  logic                             flush_any;
+  logic [NUM_PORTS-1:0]             record_room;
+  logic [NUM_PORTS-1:0]             record_flush_room;
+  logic [(1<<PORT_W)-1:0]           record_room_slot;  // one slot for every port number
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ur
-    assign ur_valid[port]     = ur_req[port].valid;
-    assign ur_hdr[port]       = ur_req[port].hdr;
-    assign ur_port[port]      = ur_req[port].port;
-    assign ur_req[port].ready = ur_ready[port];
+    assign ur_valid[port]       = ur_req[port].valid;
+    assign ur_hdr[port]         = ur_req[port].hdr;
+    assign ur_port[port]        = ur_req[port].port;
+    assign ur_req[port].ready   = ur_ready[port];
+    assign flush_valid[port]    = ur_flush[port].valid;
+    assign flush_hdr[port]      = ur_flush[port].hdr;
+    assign flush_port[port]     = ur_flush[port].port;
+    assign ur_flush[port].ready = flush_ready_q[port];
+    assign ur_room[port]        = record_room_slot[ur_port[port]];
   end
 
-  // Pick the first valid port at or after the pointer.
+  // An ingress buffer's turn is registered, so its handover crosses no unit boundary within a
+  // cycle. An egress handover is taken in a cycle that is not an ingress buffer's turn.
+  assign record_room_slot = (1 << PORT_W)'(record_room);
+  assign flush_take       = flush_valid & flush_ready_q;
+  assign flush_any        = |flush_take;
+  assign ur_open          = flush_any ? '0 : ur_valid & ur_room;
+
+  // Pick the first open egress port at or after the pointer.
   logic [NUM_PORTS-1:0] ur_after;
   logic [NUM_PORTS-1:0] ur_candidates;
 
-  assign ur_after      = ur_valid & ~(ur_next_q - NUM_PORTS'(1));
-  assign ur_candidates = (|ur_after) ? ur_after : ur_valid;
+  assign ur_after      = ur_open & ~(ur_next_q - NUM_PORTS'(1));
+  assign ur_candidates = (|ur_after) ? ur_after : ur_open;
   assign ur_pick       = ur_candidates & (~ur_candidates + NUM_PORTS'(1));
 
   always_comb begin
@@ -294,59 +324,118 @@ module cps_cfg_sink
     end
   end
 
-  // UR RECORDS
-  // Flushed requests have entries of their own and never use the register port, so their
-  // completions never wait for completion space that configuration requests hold.
-  cpl_info_t                    record_info_q  [RECORDS];
-  logic      [      PORT_W-1:0] record_port_q  [RECORDS];
-  logic      [RECORD_PTR_W-1:0] record_wr_q;
-  logic      [RECORD_PTR_W-1:0] record_rd_q;
-  logic      [RECORD_CNT_W-1:0] record_count_q;
-  logic      [     RECORDS-1:0] record_held_q;
-  logic                         record_pop;
-  logic                         record_full;
+  assign ur_ready = pcie_rst_n ? ur_pick : '0;
+  assign ur_take  = |ur_ready;
 
-  assign record_full = record_count_q == RECORD_CNT_W'(RECORDS);
-  assign ur_ready    = (!record_full && pcie_rst_n) ? ur_pick : '0;
-  assign ur_take    = |ur_ready;
-  assign record_pop = record_valid && record_ready;
+  // THE TAKEN REQUEST
+  logic                 ur_any_take;
+  logic [      127:0]   take_hdr;
+  logic [ PORT_W-1:0]   take_port;
+  logic [NUM_PORTS-1:0] take_to;
 
-  always_ff @(posedge clk) begin
-    if (ur_take) begin
-      record_info_q[record_wr_q] <= ur_info(ur_pick_hdr);
-      record_port_q[record_wr_q] <= ur_pick_port;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (!pcie_rst_n) begin
-      record_wr_q    <= '0;
-      record_rd_q    <= '0;
-      record_count_q <= '0;
-      record_held_q  <= '0;
-      ur_next_q      <= NUM_PORTS'(1);
-    end else begin
-      if (ur_take) begin
-        record_wr_q <= record_wr_q + RECORD_PTR_W'(1);
-        ur_next_q   <= {ur_pick[NUM_PORTS-2:0], ur_pick[NUM_PORTS-1]};
-      end
-      if (record_pop) begin
-        record_rd_q <= record_rd_q + RECORD_PTR_W'(1);
-      end
-      record_count_q <= record_count_q + RECORD_CNT_W'(ur_take) - RECORD_CNT_W'(record_pop);
-      for (int entry = 0; entry < RECORDS; entry++) begin
-        if (ur_take && record_wr_q == RECORD_PTR_W'(entry)) begin
-          record_held_q[entry] <= 1'b1;
-        end else if (record_pop && record_rd_q == RECORD_PTR_W'(entry)) begin
-          record_held_q[entry] <= 1'b0;
+  always_comb begin
+    take_hdr  = ur_pick_hdr;
+    take_port = ur_pick_port;
+    if (flush_any) begin
+      take_hdr  = '0;
+      take_port = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (flush_take[port]) begin
+          take_hdr  = take_hdr | flush_hdr[port];
+          take_port = take_port | flush_port[port];
         end
       end
     end
   end
 
-  assign record_valid = record_count_q != '0;
-  assign record_info  = record_info_q[record_rd_q];
-  assign record_port  = record_port_q[record_rd_q];
+  assign ur_any_take = ur_take || flush_any;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_take_to
+    assign take_to[port] = ur_any_take && take_port == PORT_W'(port);
+  end
+
+  // UR RECORDS
+  // Flushed requests have entries of their own and never use the register port, so their
+  // completions never wait for completion space that configuration requests hold. Each requester
+  // port has its own records, which the local source offers at that port's egress.
+  cpl_info_t                    record_info_q [NUM_PORTS][PORT_RECORDS];
+  logic      [RECORD_PTR_W-1:0] record_wr_q   [NUM_PORTS];
+  logic      [RECORD_PTR_W-1:0] record_rd_q   [NUM_PORTS];
+  logic      [RECORD_CNT_W-1:0] record_count_q[NUM_PORTS];
+  logic      [RECORD_CNT_W-1:0] record_count_next[NUM_PORTS];
+  logic      [   NUM_PORTS-1:0] record_pop;
+
+  assign record_pop = record_valid & record_ready;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_record
+    assign record_room[port]       = record_count_q[port] < RECORD_CNT_W'(PORT_RECORDS);
+    assign record_flush_room[port] = record_count_q[port] < RECORD_CNT_W'(FLUSH_RECORDS);
+    assign record_count_next[port] = record_count_q[port] + RECORD_CNT_W'(take_to[port])
+        - RECORD_CNT_W'(record_pop[port]);
+    assign record_valid[port]      = record_count_q[port] != '0;
+    assign record_info[port]       = record_info_q[port][record_rd_q[port]];
+
+    always_ff @(posedge clk) begin
+      if (take_to[port]) begin
+        record_info_q[port][record_wr_q[port]] <= ur_info(take_hdr);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!pcie_rst_n) begin
+        record_wr_q[port]    <= '0;
+        record_rd_q[port]    <= '0;
+        record_count_q[port] <= '0;
+      end else begin
+        if (take_to[port]) begin
+          record_wr_q[port] <= record_wr_q[port] + RECORD_PTR_W'(1);
+        end
+        if (record_pop[port]) begin
+          record_rd_q[port] <= record_rd_q[port] + RECORD_PTR_W'(1);
+        end
+        record_count_q[port] <= record_count_next[port];
+      end
+    end
+  end
+
+  // TURN OF AN INGRESS BUFFER
+  // A buffer gets the next cycle when its port will still have a free record then. After an
+  // ingress take, a waiting egress handover gets the next cycle, so neither path starves.
+  logic [NUM_PORTS-1:0] flush_open;
+  logic [NUM_PORTS-1:0] flush_after;
+  logic [NUM_PORTS-1:0] flush_candidates;
+  logic [NUM_PORTS-1:0] flush_turn;
+  logic [NUM_PORTS-1:0] flush_next_q;  // one-hot round-robin pointer
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      flush_open[port] = flush_valid[port] && !flush_take[port]
+          && record_count_next[port] < RECORD_CNT_W'(FLUSH_RECORDS);
+    end
+    if (flush_any && |(ur_valid & ur_room)) begin
+      flush_open = '0;
+    end
+  end
+
+  assign flush_after      = flush_open & ~(flush_next_q - NUM_PORTS'(1));
+  assign flush_candidates = (|flush_after) ? flush_after : flush_open;
+  assign flush_turn       = flush_candidates & (~flush_candidates + NUM_PORTS'(1));
+
+  always_ff @(posedge clk) begin
+    if (!pcie_rst_n) begin
+      ur_next_q     <= NUM_PORTS'(1);
+      flush_next_q  <= NUM_PORTS'(1);
+      flush_ready_q <= '0;
+    end else begin
+      if (ur_take) begin
+        ur_next_q <= {ur_pick[NUM_PORTS-2:0], ur_pick[NUM_PORTS-1]};
+      end
+      if (|flush_turn) begin
+        flush_next_q <= {flush_turn[NUM_PORTS-2:0], flush_turn[NUM_PORTS-1]};
+      end
+      flush_ready_q <= flush_turn;
+    end
+  end
 
   // ERROR LOG OF A FLUSHED REQUEST
   logic              flush_new_q;
@@ -357,14 +446,14 @@ module cps_cfg_sink
     if (!pcie_rst_n) begin
       flush_new_q <= 1'b0;
     end else begin
-      flush_new_q <= ur_take;
+      flush_new_q <= ur_any_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ur_take) begin
-      flush_hdr_q  <= ur_pick_hdr;
-      flush_func_q <= FUNC_W'(ur_pick_port);
+    if (ur_any_take) begin
+      flush_hdr_q  <= take_hdr;
+      flush_func_q <= FUNC_W'(take_port);
     end
   end
 
@@ -387,10 +476,8 @@ module cps_cfg_sink
           queued[port] = 1'b1;
         end
       end
-      for (int entry = 0; entry < RECORDS; entry++) begin
-        if (record_held_q[entry] && record_port_q[entry] == PORT_W'(port)) begin
-          queued[port] = 1'b1;
-        end
+      if (record_valid[port] || flush_valid[port]) begin
+        queued[port] = 1'b1;
       end
       // A handover still waiting for a record keeps its requester's port from being reported up
       for (int egress = 0; egress < NUM_PORTS; egress++) begin

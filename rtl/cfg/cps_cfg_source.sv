@@ -13,11 +13,10 @@ module cps_cfg_source
     input  cpl_build_t              cpl,
     input  logic       [NUM_TC-1:0] tc_vc1,
 
-    // UR RECORDS FROM THE LOCAL SINK
-    input  logic                   record_valid,
-    input  cpl_info_t              record_info,
-    input  logic      [PORT_W-1:0] record_port,
-    output logic                   record_ready,
+    // UR RECORDS FROM THE LOCAL SINK, BY REQUESTER PORT
+    input  logic      [NUM_PORTS-1:0] record_valid,
+    input  cpl_info_t                 record_info [NUM_PORTS],
+    output logic      [NUM_PORTS-1:0] record_ready,
 
     // MESSAGES
     input  logic msg_valid,
@@ -153,20 +152,24 @@ module cps_cfg_source
     end
   end
 
-  // UR COMPLETION
-  // The completer is the function of the port that received the request.
-  logic   [15:0] record_completer;
-  entry_t        record_entry;
+  // UR COMPLETIONS
+  // Each requester port's record head is a completion to that port. The completer is the function
+  // of the port that received the request.
+  entry_t                 record_entry[NUM_PORTS];
+  logic   [NUM_PORTS-1:0] record_vc;
 
-  always_comb begin
-    if (record_port == '0) begin
-      record_completer = {captured_bus, captured_dev, 3'b000};
-    end else begin
-      record_completer = {upstream_sec_bus, 5'(record_port - PORT_W'(1)), 3'b000};
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_record_entry
+    logic [15:0] completer;
+
+    if (port == 0) begin : g_upstream
+      assign completer = {captured_bus, captured_dev, 3'b000};
+    end else begin : g_downstream
+      assign completer = {upstream_sec_bus, 5'(port - 1), 3'b000};
     end
-  end
 
-  assign record_entry = build_entry(record_info, record_completer, record_port, 1'b0, '0, tc_vc1);
+    assign record_entry[port] = build_entry(record_info[port], completer, PORT_W'(port), 1'b0, '0, tc_vc1);
+    assign record_vc[port]    = record_entry[port].desc.vc;
+  end
 
   // MESSAGE ENTRY
   // It has a slot of its own, the posted one of the upstream port, so a message passes the
@@ -196,49 +199,52 @@ module cps_cfg_source
   end
 
   // CANDIDATES
-  // Each head is offered in the slot of its egress and VC. When both heads name one slot, the
-  // one that did not go last is offered. Every head is withheld for the cycle after any pop, so
-  // a grant never names a TLP that has left, and an accept always answers the offer of the
-  // cycle before it.
-  logic      record_first_q;
-  logic      both_in_slot;
-  logic      offer_head;
-  logic      offer_record;
-  logic      offer_msg;
-  logic      any_pop;
-  logic      elig_q         [NUM_EGRESS][NUM_VC]                                  [NUM_CLS];
-  logic      record_slot_q  [NUM_EGRESS][NUM_VC];  // the slot offers the record
-  logic      record_taken_q [NUM_EGRESS][NUM_VC];  // offer that an accept answers
-  cps_desc_t head_desc_q;
-  cps_desc_t record_desc_q;
-
-  logic [(1<<PORT_W)-1:0] port_up_slot;  // one slot for every port number
-  logic record_live;  // its port is reported up
-  logic record_in_flight;  // an offer of it may still be granted or accepted
-  logic record_drop;
+  // The queue head and every port's record head are offered in the slot of their egress and VC.
+  // When the queue head and a record name one slot, the one that did not go last is offered.
+  // Every head is withheld for the cycle after any pop, so a grant never names a TLP that has
+  // left, and an accept always answers the offer of the cycle before it.
+  logic      [NUM_PORTS-1:0] record_first_q;
+  logic      [NUM_PORTS-1:0] both_in_slot;
+  logic                      offer_head;
+  logic      [NUM_PORTS-1:0] offer_record;
+  logic                      offer_msg;
+  logic                      any_pop;
+  logic                      elig_q          [NUM_EGRESS][NUM_VC][NUM_CLS];
+  logic                      record_slot_q   [NUM_EGRESS][NUM_VC];  // the slot offers the record
+  logic                      record_taken_q  [NUM_EGRESS][NUM_VC];  // offer that an accept answers
+  cps_desc_t                 head_desc_q;
+  cps_desc_t                 record_desc_q   [NUM_PORTS];
+  logic      [NUM_PORTS-1:0] record_live;  // its port is reported up
+  logic      [NUM_PORTS-1:0] record_in_flight;  // an offer of it may still be granted or accepted
+  logic      [NUM_PORTS-1:0] record_drop;
+  logic      [NUM_PORTS-1:0] record_pop;
+  logic      [   PORT_W-1:0] head_egress;
 
   // A UR completion to a port that is not reported up would be sunk there, so its record is
   // popped unoffered. The pop waits until no earlier offer can still be granted or accepted,
   // because an accept pops the head and must find there the record it was offered for.
-  assign port_up_slot = (1 << PORT_W)'(port_up);
-  assign record_live  = record_valid && port_up_slot[record_port];
-  assign record_drop  = record_valid && !record_live && !record_in_flight;
-  assign record_ready = (|record_pop_vc) || record_drop;
+  assign record_live  = record_valid & port_up;
+  assign record_drop  = record_valid & ~record_live & ~record_in_flight;
+  assign record_ready = record_pop | record_drop;
+  assign head_egress  = head.desc.egress;
 
   always_comb begin
-    record_in_flight = 1'b0;
-    for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      record_in_flight[port] = 1'b0;
       for (int vc = 0; vc < NUM_VC; vc++) begin
-        record_in_flight |= record_slot_q[egress][vc] || record_taken_q[egress][vc];
+        record_in_flight[port] |= record_slot_q[port][vc] || record_taken_q[port][vc];
       end
+      both_in_slot[port] = head_valid && record_live[port] && head_egress == PORT_W'(port)
+          && head.desc.vc == record_vc[port];
     end
   end
 
-  assign any_pop = pop || record_ready;
-  assign both_in_slot = head_valid && record_live && head.desc.egress == record_entry.desc.egress
-      && head.desc.vc == record_entry.desc.vc;
-  assign offer_head = head_valid && !any_pop && !(both_in_slot && record_first_q);
-  assign offer_record = record_live && !any_pop && !(both_in_slot && !record_first_q);
+  logic [(1<<PORT_W)-1:0] head_record_first;  // one slot for every egress number
+
+  assign head_record_first = (1 << PORT_W)'(record_first_q & both_in_slot);
+  assign any_pop = pop || |record_ready;
+  assign offer_head = head_valid && !any_pop && !head_record_first[head_egress];
+  assign offer_record = any_pop ? '0 : record_live & ~(both_in_slot & ~record_first_q);
   assign offer_msg = msg_held_q && !msg_pop;
 
   always_ff @(posedge clk) begin
@@ -253,15 +259,17 @@ module cps_cfg_source
         end
       end
       head_desc_q    <= '0;
-      record_desc_q  <= '0;
-      record_first_q <= 1'b1;
+      record_first_q <= '1;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        record_desc_q[port] <= '0;
+      end
     end else begin
       for (int egress = 0; egress < NUM_EGRESS; egress++) begin
         for (int vc = 0; vc < NUM_VC; vc++) begin
           logic head_here;
           logic record_here;
-          head_here   = offer_head && head.desc.egress == PORT_W'(egress) && head.desc.vc == 1'(vc);
-          record_here = offer_record && record_entry.desc.egress == PORT_W'(egress) && record_entry.desc.vc == 1'(vc);
+          head_here   = offer_head && head_egress == PORT_W'(egress) && head.desc.vc == 1'(vc);
+          record_here = egress < NUM_PORTS && offer_record[egress%NUM_PORTS] && record_vc[egress%NUM_PORTS] == 1'(vc);
           for (int cls = 0; cls < NUM_CLS; cls++) begin
             elig_q[egress][vc][cls] <= (cls == int'(CLS_CPL)) ? (head_here || record_here)
                 : (cls == int'(CLS_P) && egress == 0 && vc == 0 && offer_msg);
@@ -270,12 +278,14 @@ module cps_cfg_source
           record_taken_q[egress][vc] <= record_slot_q[egress][vc];
         end
       end
-      head_desc_q   <= head.desc;
-      record_desc_q <= record_entry.desc;
-      if (pop) begin
-        record_first_q <= 1'b1;
-      end else if (record_ready) begin
-        record_first_q <= 1'b0;
+      head_desc_q <= head.desc;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        record_desc_q[port] <= record_entry[port].desc;
+        if (pop && head_egress == PORT_W'(port)) begin
+          record_first_q[port] <= 1'b1;
+        end else if (record_ready[port]) begin
+          record_first_q[port] <= 1'b0;
+        end
       end
     end
   end
@@ -286,8 +296,10 @@ module cps_cfg_source
         assign lcand.elig[egress][vc][cls]   = elig_q[egress][vc][cls];
         if (cls == int'(CLS_P)) begin : g_msg
           assign lcand.desc[egress][vc][cls] = msg_entry_q.desc;
-        end else begin : g_cpl
-          assign lcand.desc[egress][vc][cls] = record_slot_q[egress][vc] ? record_desc_q : head_desc_q;
+        end else if (egress < NUM_PORTS) begin : g_cpl
+          assign lcand.desc[egress][vc][cls] = record_slot_q[egress][vc] ? record_desc_q[egress] : head_desc_q;
+        end else begin : g_local
+          assign lcand.desc[egress][vc][cls] = head_desc_q;
         end
         assign lcand.stored[egress][vc][cls] = 1'b1;
       end
@@ -295,6 +307,9 @@ module cps_cfg_source
   end
 
   // ACCEPTS
+  logic [NUM_VC-1:0][NUM_PORTS-1:0] record_pop_to;
+  entry_t                           record_accepted[NUM_VC];
+
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_pop
     logic completion;
     logic record;
@@ -303,9 +318,13 @@ module cps_cfg_source
 
     always_comb begin
       record = 1'b0;
-      for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+      record_pop_to[vc] = '0;
+      record_accepted[vc] = record_entry[0];
+      for (int egress = 0; egress < NUM_PORTS; egress++) begin
         if (lacc.acc_egress[vc] == PORT_W'(egress) && record_taken_q[egress][vc]) begin
           record = 1'b1;
+          record_pop_to[vc][egress] = completion;
+          record_accepted[vc] = record_entry[egress];
         end
       end
     end
@@ -314,6 +333,8 @@ module cps_cfg_source
     assign pop_vc[vc]        = completion && !record;
     assign msg_pop_vc[vc]    = lacc.acc_valid[vc] && lacc.acc_cls[vc] == CLS_P;
   end
+
+  assign record_pop = record_pop_to[0] | record_pop_to[1];
 
   // QUEUED COMPLETIONS PER PORT
   always_comb begin
@@ -344,7 +365,7 @@ module cps_cfg_source
 
     always_ff @(posedge clk) begin
       if (stream_push) begin
-        stream_q[stream_wr_q] <= msg_pop_vc[vc] ? msg_entry_q : record_pop_vc[vc] ? record_entry : head;
+        stream_q[stream_wr_q] <= msg_pop_vc[vc] ? msg_entry_q : record_pop_vc[vc] ? record_accepted[vc] : head;
       end
     end
 

@@ -146,6 +146,7 @@ module cps_top
   cps_egress_if egress[NUM_EGRESS] ();
   cps_credit_if credit[NUM_EGRESS] ();
   cps_hdr_if ur_request[NUM_PORTS] ();
+  cps_hdr_if ur_flush[NUM_PORTS] ();
 
   // EGRESS STATE
   logic                    egress_idle      [NUM_PORTS];
@@ -241,13 +242,15 @@ module cps_top
     cps_buf #(
         .PORT(port)
     ) u_buf (
-        .clk   (clk),
-        .rst_n (slice_rst_n[port]),
-        .ing   (ingress[port]),
-        .voq   (voq[port]),
-        .acc   (accept[port]),
-        .strm  (stream[port*NUM_VC+:NUM_VC]),
-        .queued(buf_queued[port])
+        .clk    (clk),
+        .rst_n  (slice_rst_n[port]),
+        .port_up(port_up),
+        .ing    (ingress[port]),
+        .voq    (voq[port]),
+        .acc    (accept[port]),
+        .strm   (stream[port*NUM_VC+:NUM_VC]),
+        .ur     (ur_flush[port]),
+        .queued (buf_queued[port])
     );
 
     cps_ord #(
@@ -541,6 +544,7 @@ module cps_top
       .rx_event       (rx_event),
       .fabric_event   (fabric_event),
       .ur_req         (ur_request),
+      .ur_flush       (ur_flush),
       .lsink          (egress[LOCAL_PORT]),
       .lsink_crd      (credit[LOCAL_PORT]),
       .lcand          (cand[LOCAL_PORT]),

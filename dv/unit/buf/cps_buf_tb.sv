@@ -72,18 +72,25 @@ module cps_buf_tb;
   cps_accept_if acc ();
   cps_stream_if strm[NUM_VC] ();
 
+  cps_hdr_if ur ();
+
   logic [NUM_EGRESS-1:0] queued;
+
+  // Every port stays reported up here, so no request is flushed and the UR handover stays idle
+  assign ur.ready = 1'b0;
 
   cps_buf #(
       .PORT(PORT)
   ) u_buf (
-      .clk   (clk),
-      .rst_n (rst_n),
-      .ing   (ing),
-      .voq   (voq),
-      .acc   (acc),
-      .strm  (strm),
-      .queued(queued)
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .port_up('1),
+      .ing    (ing),
+      .voq    (voq),
+      .acc    (acc),
+      .strm   (strm),
+      .ur     (ur),
+      .queued (queued)
   );
 
   // STREAM SIGNALS AS ARRAYS
