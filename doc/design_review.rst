@@ -556,7 +556,10 @@ costs, so they stay in flops.
        records overflow. The flush then stops on port 4's queue and port 4
        is never reported up.
      - medium
-     - Open. The flushed request is not yet moved to a UR queue of its own
-       ingress, so one stalled partner still holds the UR completions of every
-       port.
-     - ``flush_backlog`` passes; ``flush_isolate`` fails and is a known issue
+     - A flushed request leaves the down port's queue for the UR set of its
+       own ingress and keeps its head entry and NPH credit there until its
+       requester port has a free record in the local sink. The sink keeps
+       the records per requester port, and the local source offers each
+       port's records at that port's egress. A request already in the down
+       port's egress buffer still goes through ``cps_tx``, in buffer order.
+     - ``flush_backlog``, ``flush_isolate``

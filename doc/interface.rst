@@ -440,6 +440,20 @@ a completion of status UR unless its sop beat had been taken on ``tx_*``
   and reported up again while a configuration request waits for completion
   space. The order between the completion of a flushed request and any
   other completion made by the switch is free.
+- The UR completions of requests queued to a port when it stopped being
+  reported up wait only for their own requester's port. A partner that
+  holds ``tx_ready`` low or withholds completion credits delays the
+  completions of the requests it sent, and each of those requests keeps its
+  credits (CREDITS_ALLOCATED does not advance for it) until the switch has
+  room for its completion. It delays neither the UR completions to another
+  port nor the report of the down port, with one exception. Requests that
+  had been taken into the down port's egress buffer are completed in the
+  order of that buffer, so up to 16 of them may wait behind a completion to
+  a stalled port, and the down port is reported up only after they have
+  gone.
+- A request routed to a port that is not reported up is completed with UR
+  as an unsupported request. Its completion shares the completion space of
+  configuration requests, so the rule above does not cover it.
 
 The following cases show these rules at the pins.
 
@@ -461,6 +475,11 @@ configuration request waiting        A port that goes down while the local sink 
                                      egress goes down and comes back never leaves on
                                      the port, and the partner's limits are never
                                      exceeded after the port is reported up.
+requester's partner stalled          Reads from ports A and C are queued to a port
+                                     that goes down while A's partner holds
+                                     ``tx_ready`` low. C's UR completions arrive while
+                                     A's wait, and A's reads keep their NPH credits
+                                     until the switch has room for their completions.
 ==================================== ==================================================
 
 Link power management

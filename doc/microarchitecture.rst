@@ -43,8 +43,10 @@ Resets
 - The egress half (``cps_tx``, ``cps_tas``) is reset by ``pcie_rst_n`` only.
   While its port is reported down, ``cps_tx`` clears its consumed counters,
   reports infinite credits and sinks every TLP the crossbar sends it, so the
-  queues to a down port drain (posted and completions discarded, non-posted
-  handed to the local sink as UR records).
+  queues to a down port drain. Posted TLPs and completions are discarded
+  there. Non-posted requests leave their queues for the UR set of their
+  ingress buffer instead (see Buffer), and only those that were already
+  accepted reach ``cps_tx``, which hands them to the local sink.
 - ``port_up[p]`` is the report that every other unit uses (routing in
   ``cps_rx``, credits and sinking in ``cps_tx``). It falls with
   ``slice_rst_n[p]`` in the same cycle. It rises only after ``p`` has been
@@ -169,7 +171,7 @@ links, descriptors and VOQ next links in flops.
   both VCs whether any queue of an (egress, class) holds a TLP, and the
   accept's ``acc_tc`` names the TC queue to pop.
 - A TLP is freed after its last beat (or its abort beat) has been taken by
-  the crossbar. Its credits are returned when it is freed if its end status
+  the crossbar, or through the walker (killed TLPs and the UR set). Its credits are returned when it is freed if its end status
   is known and is ``END_GOOD`` or ``END_ERR``; if the end has not arrived
   yet, the return waits for it; an ``END_NULL`` TLP returns nothing.
 - A cell freed by the stream passes through a register on its way to the
@@ -180,6 +182,38 @@ links, descriptors and VOQ next links in flops.
   the ``rx_fc_*`` counters, so the cell is on the bitmap before the partner
   can use the credit. Returning the credits a cycle later as well cost the
   large build 0.2 % of throughput (89.9 % at seed 11).
+
+UR set
+~~~~~~
+
+``cps_buf`` registers ``port_up`` as ``flush_q``, one bit per egress (never
+the local port). A non-posted request at the head of a queue of a flushed
+egress is shown to ``cps_ord`` as killed (``head_killed`` on VC0,
+``tc_killed`` on VC1), so the ordering unit stops offering it. Once it is
+stored and has shown killed for ``KILL_AGE`` cycles, the queue pops it as
+it pops a killed head, but the entry is not freed. It joins the UR set of
+its VC (``cps_buf_ur``), a bitmap of head entries, and keeps its cells and
+its credits there. The queues of the flushed egress therefore empty at one
+request every three cycles per queue, whatever happens to the requests
+afterwards. A request that is not yet stored waits at its head, and one that
+ends nullified or in error is popped as killed.
+
+``cps_buf_ur`` hands the requests over one at a time, lowest entry first and
+alternating between the VCs:
+
+1. It reads beat 0 from the head store. The stream holds its own head read
+   for that cycle (``head_read_hold``), which only delays it by a cycle.
+2. It checks the lane parity of the four header lanes and registers the
+   header on ``ur`` (a ``cps_hdr_if`` to the local sink). A header with a
+   parity error is freed without a record.
+3. It holds the header until the sink takes it, which the sink does only
+   while this port has a free record.
+4. It frees the entry through the killed TLP walker, with the credits of a
+   good TLP, so the NPH credit comes back only now.
+
+The requester of every request in the set is the buffer's own port, so the
+backlog of UR records that a stalled partner can build up is bounded by its
+own NPH credits. A slice reset empties the set.
 
 Free bitmaps and links
 ~~~~~~~~~~~~~~~~~~~~~~
@@ -203,7 +237,8 @@ bitmap. After reset every index is free and index 0 is the pick.
 list        indices       returns in one cycle
 =========== ============= ===============================================
 head entry  64 (VC0),     the stream's free of a TLP, the pop of a killed
-            16 (VC1)      TLP, a store-and-forward TLP dropped at its end
+            16 (VC1)      TLP or the release of a flushed request, a
+                          store-and-forward TLP dropped at its end
 cell        256 (VC0),    the stream's cell free (through its register),
             64 (VC1)      the killed TLP walker, the rewind
 =========== ============= ===============================================
@@ -780,18 +815,30 @@ register port, the local sink and the local source.
   Configuration and UR requests from the links go from its non-posted queue
   to the register port, which takes one only while the local source has
   room for its completion (``cpl_space``).
-- Flushed requests do not use the register port. The sink takes them from
-  ``ur_req[p]`` round robin into its own queue of eight UR records (the
-  completion fields of the request and the port that received it), logs the
-  UR in that port's function and hands the records to the local source.
-  ``ur_req[p].ready`` is low only while the record queue is full.
+- Flushed requests do not use the register port. The sink keeps four UR
+  records (the completion fields of the request) for each requester port,
+  in a queue of their own. It takes a request from an egress port
+  (``ur_req[e]``) while the requester port has a free record, and one from
+  the ingress buffer of port ``p`` (``ur_flush[p]``) only while fewer than
+  two records of ``p`` are held. A request in a UR set waits at no cost to
+  others, while one at ``cps_tx`` holds up the rest of that egress buffer,
+  so two records of every port are kept for the egress ports. The sink takes
+  one request a cycle, logs the UR in the requester port's function and
+  hands the records to the local source.
+- An ingress buffer's turn is a registered one-hot ``ready``, given round
+  robin to a buffer whose port will still have a free record in the next
+  cycle. An egress handover is taken round robin in a cycle that is not a
+  buffer's turn, and after a buffer's take a waiting egress handover gets
+  the next cycle, so neither path starves.
 - The local source offers completions as ingress ``LOCAL_PORT``, on
   ``cps_cand_if``, ``cps_accept_if`` and two streams. Every TLP it makes is
-  one beat. It has two heads, the head of its completion queue and the UR
-  record at the head of the sink's queue, and offers each in the slot of its
-  egress and VC. When both name the same slot, the one that did not go last
-  is offered. Every offer is withheld for the cycle after any pop, and an
-  accept is matched to the head that its slot offered in the cycle before.
+  one beat. It offers the head of its completion queue and the record at
+  the head of every port's record queue, each in the slot of its egress and
+  VC. When the completion queue head and a record name the same slot, the
+  one that did not go last is offered. Every offer is withheld for the cycle
+  after any pop, and an accept is matched to the head that its slot offered
+  in the cycle before. Records of different ports may be accepted in one
+  cycle, one on each VC.
 - A record whose port is not reported up is not offered, because its
   completion would be sunk there. It is popped without a completion once no
   earlier offer of it can still be granted or accepted, that is two cycles
@@ -801,8 +848,8 @@ register port, the local sink and the local source.
   the captured bus and device number for port 0, and the upstream bridge's
   secondary bus with device ``p - 1`` for a downstream port ``p``.
 - ``local_queued[p]`` is high while an entry of the non-posted queue, of the
-  record queue or of the completion queue will complete to port ``p``, and
-  while a ``ur_req`` handover for a request from port ``p`` waits.
+  records or of the completion queue will complete to port ``p``, and while
+  a ``ur_req`` or ``ur_flush`` handover for a request from port ``p`` waits.
 - Routing registers are copied to ``cps_route_if`` through one register
   stage. The completion of a configuration write leaves the local source
   only after the new value is in ``cps_route_if``. The copy includes the
@@ -912,43 +959,57 @@ Link-down flush
 ---------------
 
 A port that is reported down sinks everything at its ``cps_tx`` output, so
-its buffer drains at one beat a cycle. Every non-posted request that it
-sinks goes to the local sink on ``ur_req`` and comes back as a UR completion
-from the local source. Completions go to the port that received the request,
-which is never the port being flushed, since no port forwards a request to
-itself. A record for a port that is itself not reported up is popped without
-a completion, and the record, or the handover waiting on ``ur_req``, holds
-that port's up report until it has gone. A port whose link goes down
-therefore never receives a UR completion for a request it sent before.
+its buffer drains at one beat a cycle. Its queues in the ingress buffers
+drain as well: posted TLPs and completions through the crossbar to
+``cps_tx``, non-posted requests into the UR set of their own ingress. Every
+non-posted request goes to the local sink, from the UR set on ``ur_flush``
+or, if it had already been accepted, from ``cps_tx`` on ``ur_req``, and comes
+back as a UR completion from the local source. Completions go to the port
+that received the request, which is never the port being flushed, since no
+port forwards a request to itself. A record for a port that is itself not
+reported up is popped without a completion, and the record, or the handover
+waiting on ``ur_req`` or ``ur_flush``, holds that port's up report until it
+has gone. A port whose link goes down therefore never receives a UR
+completion for a request it sent before.
 
 We checked that the flush cannot wait for itself. The chain a flushed
 request follows is:
 
-1. The crossbar is never held at ``cps_tx`` of the down port. Every accepted
-   TLP enters the buffer, whose room was reserved at the accept, and only
-   the output register waits for the ``ur_req`` slot.
-2. The slot empties when the sink's record queue has room. The record queue
-   is separate from the non-posted queue, so no record waits for the
-   register port or for ``cpl_space``.
+1. The queues of the down port never wait. A request leaves them for the UR
+   set of its ingress, and every other TLP for ``cps_tx``, whose buffer room
+   was reserved at the accept. Only the output register of ``cps_tx`` waits
+   for the ``ur_req`` slot.
+2. A handover is taken when its requester port has a free record. The
+   records are separate from the non-posted queue, so no record waits for
+   the register port or for ``cpl_space``.
 3. A record leaves when its completion is accepted, or unoffered when its
-   port is not reported up. The local source offers it next to the
-   completion queue head, so a configuration completion that waits for its
-   egress does not hold it back.
+   port is not reported up. The local source offers every port's record
+   next to the completion queue head, so neither a configuration completion
+   nor another port's record holds it back.
 4. The completion is granted at the requester's egress with that egress's
    completion credits, which its link partner returns. It is sent whatever
    the power state of that port, and the offer counts as traffic there, so
    a link in L1 is woken for it.
 
-In the earlier design step 1 held the crossbar on the beat that hands a
-request over. A stream held there could block the local source's completion
-stream, whose accepts alone free record room, which closed a cycle with a
-single down port. Step 2 once also shared the completion queue with
-configuration completions to the upstream port.
+A link partner that holds ``tx_ready`` low, or withholds completion
+credits, therefore delays only the UR completions to its own port. Its
+records fill, the requests behind them wait in the UR set of its own
+ingress with their entries and NPH credits, and the partner can send no
+more requests than its NPH credits allow. The down port's queues still
+empty, and the port is reported up without waiting for that partner.
 
-No dependency of the flush on itself remains. A record to a port that is up
-waits only for that port's TX, and the records behind it wait with it, so a
-link partner that holds ``tx_ready`` low stops the flush of every port until
-it takes TLPs again.
+One dependency remains, and it is bounded by the egress buffer. A request
+that was accepted for the port before its link went down is handed over from
+the output register of ``cps_tx`` in buffer order. When its requester has no
+free record, the requests behind it in the same buffer wait as well, up to
+``EGRESS_BUFFER_TLPS`` (16) TLPs, and the port is not reported up until that
+buffer has drained. Requests in other egress buffers and in the UR sets do
+not wait for it.
+
+In earlier design steps the crossbar was held on the beat that hands a
+request over, which closed a cycle through the local source's stream, and
+the UR records shared one queue in arrival order, so one stalled partner
+held the UR completions of every port.
 
 Power
 -----

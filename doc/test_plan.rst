@@ -1067,3 +1067,15 @@ it needs lands.
   register file's instance and word layout, which the microarchitecture
   notes do not give yet.
 - L1 refused because the look-ahead's horizon lies within the L1 window.
+- Reads from a port whose partner holds ``tx_ready`` low and from a second
+  port, all taken into the egress buffer of a third port before its link
+  goes down. With at most four reads of the stalled port ahead of them in
+  that buffer, the second port's UR completions must arrive while the
+  stalled port's wait. With more, they may wait, as the specification
+  allows for up to 16 TLPs.
+- A lane parity error in the header of a request in an ingress buffer's UR
+  set. No UR completion may leave for it, and its credits must return.
+- A flushed egress in the ``buf`` unit test: non-posted heads of the egress
+  move to the UR set once stored, are handed over one at a time and return
+  their credits only after the handover, while posted TLPs and completions
+  to the egress are still offered.
