@@ -10,9 +10,9 @@ module cps_buf
            cps_ingress_if.store                  ing,
            cps_voq_if.store                      voq,
            cps_accept_if.src                     acc,
-           cps_stream_if.src                     strm  [NUM_VC],
-           cps_hdr_if.src                        ur,              // flushed requests to the local sink
-    output logic                [NUM_EGRESS-1:0] queued           // some TLP here is still to be sent to the egress
+           cps_stream_if.src                     strm   [NUM_VC],
+           cps_hdr_if.src                        ur,               // flushed requests to the local sink
+    output logic                [NUM_EGRESS-1:0] queued            // some TLP here is still to be sent to the egress
 );
 
   logic [NUM_VC-1:0][NUM_EGRESS-1:0] vc_queued;
@@ -30,14 +30,14 @@ module cps_buf
   end
 
   // UR SET
-  logic [NUM_VC-1:0]                         move_valid;
-  logic [NUM_VC-1:0][        HEAD_IDX_W-1:0] move_entry;
-  logic [NUM_VC-1:0]                         ur_read_valid;
-  logic [        HEAD_IDX_W-1:0]             ur_read_entry;
-  logic [NUM_VC-1:0][BEAT_W+BEAT_DW-1:0]     ur_read_beat;
-  logic [NUM_VC-1:0]                         release_valid;
-  logic [        HEAD_IDX_W-1:0]             release_entry;
-  logic [NUM_VC-1:0]                         release_ready;
+  logic [    NUM_VC-1:0]                     move_valid;
+  logic [    NUM_VC-1:0][    HEAD_IDX_W-1:0] move_entry;
+  logic [    NUM_VC-1:0]                     ur_read_valid;
+  logic [HEAD_IDX_W-1:0]                     ur_read_entry;
+  logic [    NUM_VC-1:0][BEAT_W+BEAT_DW-1:0] ur_read_beat;
+  logic [    NUM_VC-1:0]                     release_valid;
+  logic [HEAD_IDX_W-1:0]                     release_entry;
+  logic [    NUM_VC-1:0]                     release_ready;
 
   cps_buf_ur #(
       .PORT(PORT)

@@ -12,14 +12,14 @@ module cps_buf_ur
     input logic [NUM_VC-1:0][HEAD_IDX_W-1:0] move_entry,
 
     // HEADER READ FROM THE HEAD STORE
-    output logic [NUM_VC-1:0]                        read_valid,
-    output logic [HEAD_IDX_W-1:0]                    read_entry,
-    input  logic [NUM_VC-1:0][BEAT_W+BEAT_DW-1:0]    read_beat,
+    output logic [    NUM_VC-1:0]                     read_valid,
+    output logic [HEAD_IDX_W-1:0]                     read_entry,
+    input  logic [    NUM_VC-1:0][BEAT_W+BEAT_DW-1:0] read_beat,
 
     // RELEASE OF THE ENTRY, ITS CELLS AND CREDITS
-    output logic [NUM_VC-1:0]     release_valid,
+    output logic [    NUM_VC-1:0] release_valid,
     output logic [HEAD_IDX_W-1:0] release_entry,
-    input  logic [NUM_VC-1:0]     release_ready,
+    input  logic [    NUM_VC-1:0] release_ready,
 
     // HANDOVER TO THE LOCAL SINK
     cps_hdr_if.src ur
@@ -77,15 +77,15 @@ module cps_buf_ur
   // HANDOVER SEQUENCE
   // One request at a time: read its header, offer it until the sink takes it, then free it.
   // The head store answers in the cycle after its read.
-  ur_state_e                  state_q;
-  logic                       vc_q;
-  logic                       last_vc_q;
-  logic      [HEAD_IDX_W-1:0] entry_q;
-  logic                       start;
-  logic                       start_vc;
-  logic      [   HDR_DW-1:0]  hdr_lane_ok;
-  logic      [        127:0]  hdr;
-  logic                       hdr_ok;
+  ur_state_e                      state_q;
+  logic                           vc_q;
+  logic                           last_vc_q;
+  logic      [    HEAD_IDX_W-1:0] entry_q;
+  logic                           start;
+  logic                           start_vc;
+  logic      [        HDR_DW-1:0] hdr_lane_ok;
+  logic      [             127:0] hdr;
+  logic                           hdr_ok;
   logic      [BEAT_W+BEAT_DW-1:0] beat;
 
   // When both VCs hold requests, the one not served last goes first
@@ -93,7 +93,7 @@ module cps_buf_ur
   assign start_vc = &pick_valid ? !last_vc_q : pick_valid[1];
   assign take     = start ? NUM_VC'(1) << start_vc : '0;
 
-  assign beat = read_beat[vc_q];
+  assign beat     = read_beat[vc_q];
 
   always_comb begin
     for (int lane = 0; lane < HDR_DW; lane++) begin

@@ -5,19 +5,19 @@ module cps_buf_ur_checker
     input logic clk,
     input logic rst_n,
 
-    input logic [NUM_VC-1:0]                 move_valid,
-    input logic [NUM_VC-1:0][HEAD_IDX_W-1:0] move_entry,
-    input logic [HEAD_ENTRIES_VC0-1:0]       set_vc0,
-    input logic [HEAD_ENTRIES_VC1-1:0]       set_vc1,
-    input logic [NUM_VC-1:0]                 read_valid,
-    input logic [HEAD_IDX_W-1:0]             read_entry,
-    input logic [NUM_VC-1:0]                 release_valid,
-    input logic [HEAD_IDX_W-1:0]             release_entry,
-    input logic [NUM_VC-1:0]                 release_ready,
-    input logic                              offering,
-    input logic                              ur_valid,
-    input logic [127:0]                      ur_hdr,
-    input logic                              ur_ready
+    input logic [          NUM_VC-1:0]                 move_valid,
+    input logic [          NUM_VC-1:0][HEAD_IDX_W-1:0] move_entry,
+    input logic [HEAD_ENTRIES_VC0-1:0]                 set_vc0,
+    input logic [HEAD_ENTRIES_VC1-1:0]                 set_vc1,
+    input logic [          NUM_VC-1:0]                 read_valid,
+    input logic [      HEAD_IDX_W-1:0]                 read_entry,
+    input logic [          NUM_VC-1:0]                 release_valid,
+    input logic [      HEAD_IDX_W-1:0]                 release_entry,
+    input logic [          NUM_VC-1:0]                 release_ready,
+    input logic                                        offering,
+    input logic                                        ur_valid,
+    input logic [               127:0]                 ur_hdr,
+    input logic                                        ur_ready
 );
   bit reset_seen = 1'b0;
 
@@ -71,7 +71,9 @@ module cps_buf_ur_checker
   else $error("cps_buf_ur: handover offered outside its offer state");
 
   a_handover_held :
-  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ur_valid && !ur_ready |=> ur_valid && $stable(ur_hdr))
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) ur_valid && !ur_ready |=> ur_valid && $stable(
+      ur_hdr
+  ))
   else $error("cps_buf_ur: handover withdrawn or changed before the sink took it");
 
   a_handover_one_take :

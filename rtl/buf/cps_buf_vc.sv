@@ -59,14 +59,14 @@ module cps_buf_vc
     output logic      [   ENTRIES-1:0] entry_flush,
 
     // UR SET: MOVES IN, HEADER READS AND RELEASES
-    output logic                           move_valid,
-    output logic      [     ENTRY_W-1:0]   move_entry,
-    input  logic                           ur_read_valid,
-    input  logic      [     ENTRY_W-1:0]   ur_read_entry,
-    output logic      [BEAT_W+BEAT_DW-1:0] ur_read_beat,
-    input  logic                           release_valid,
-    input  logic      [     ENTRY_W-1:0]   release_entry,
-    output logic                           release_ready,
+    output logic                      move_valid,
+    output logic [       ENTRY_W-1:0] move_entry,
+    input  logic                      ur_read_valid,
+    input  logic [       ENTRY_W-1:0] ur_read_entry,
+    output logic [BEAT_W+BEAT_DW-1:0] ur_read_beat,
+    input  logic                      release_valid,
+    input  logic [       ENTRY_W-1:0] release_entry,
+    output logic                      release_ready,
 
     // ACCEPT
     input logic              acc_valid,

@@ -60,8 +60,8 @@ module cps_buf_voq
 
     // HEADS OF THE LANES BY ENTRY
     output logic      [ENTRIES-1:0] entry_head,
-    output cps_desc_t               entry_desc[ENTRIES],
-    output logic      [ENTRIES-1:0] entry_flush,  // a request to a flushed egress, on VC1 only
+    output cps_desc_t               entry_desc [ENTRIES],
+    output logic      [ENTRIES-1:0] entry_flush,           // a request to a flushed egress, on VC1 only
 
     // DEQUEUE REPORT
     output logic               deq_valid,
@@ -325,9 +325,9 @@ module cps_buf_voq
       for (genvar cls = 0; cls < NUM_CLS; cls++) begin : g_cls
         localparam int LIST = egress * NUM_CLS + cls;
 
-        assign head_valid[egress][cls]  = list_count[LIST] != '0;
-        assign head_entry[egress][cls]  = list_head[LIST];
-        assign head_desc[egress][cls]   = list_desc[LIST];
+        assign head_valid[egress][cls] = list_count[LIST] != '0;
+        assign head_entry[egress][cls] = list_head[LIST];
+        assign head_desc[egress][cls] = list_desc[LIST];
         assign head_stored[egress][cls] = head_valid[egress][cls] && entry_stored[list_head[LIST]];
         assign head_killed[egress][cls] = head_valid[egress][cls] && (entry_killed[list_head[LIST]] || flush_head[LIST]);
       end
@@ -378,7 +378,7 @@ module cps_buf_voq
     assign flush_slot = (1 << PORT_W)'(flush);
 
     for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
-      assign entry_desc[entry]  = entry_desc_q[entry];
+      assign entry_desc[entry] = entry_desc_q[entry];
       assign entry_flush[entry] = entry_desc_q[entry].cls == CLS_NP && !entry_desc_q[entry].bcast
           && flush_slot[entry_desc_q[entry].egress];
     end

@@ -166,8 +166,9 @@ module cps_cfg_checker
   assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(flush_ready));
 
   record_one_take :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(take_to)
-      && !(|(flush_valid & flush_ready) && ur_ready != '0));
+  assert property (disable iff (!pcie_rst_n || !reset_seen) $onehot0(
+      take_to
+  ) && !(|(flush_valid & flush_ready) && ur_ready != '0));
 
   record_taken_only_with_room :
   assert property (disable iff (!pcie_rst_n || !reset_seen) (take_to & ~record_room) == '0 && (ur_ready & ~ur_room) == '0
@@ -179,7 +180,9 @@ module cps_cfg_checker
 
     record_held :
     assert property (disable iff (!pcie_rst_n || !reset_seen) record_valid[port] && !record_ready[port] |=>
-        record_valid[port] && $stable(info));
+        record_valid[port] && $stable(
+        info
+    ));
 
     record_completion_is_ur :
     assert property (disable iff (!pcie_rst_n || !reset_seen) record_valid[port] |-> info.ur);
@@ -201,7 +204,11 @@ module cps_cfg_checker
 
   // Records of different ports may leave together, one on each VC, each popped once
   source_record_pop_count :
-  assert property (disable iff (!pcie_rst_n || !reset_seen) $countones(src_record_pop) == $countones(src_record_pop_vc));
+  assert property (disable iff (!pcie_rst_n || !reset_seen) $countones(
+      src_record_pop
+  ) == $countones(
+      src_record_pop_vc
+  ));
 
   logic [(1<<PORT_W)-1:0] record_valid_slot;  // one slot for every egress number
   logic [(1<<PORT_W)-1:0] record_vc_slot;
@@ -340,7 +347,9 @@ module cps_cfg_checker
 
     source_record_drop_unanswered :
     assert property (disable iff (!pcie_rst_n || !reset_seen) record_ready[port] && !src_record_pop[port] |->
-        !port_up[port] && slot_flat == '0 && $past(slot_flat == '0));
+        !port_up[port] && slot_flat == '0 && $past(
+        slot_flat == '0
+    ));
   end
 
   // A completion is never offered in the cycle after it was queued, so the routing copy of a

@@ -265,26 +265,26 @@ module cps_cfg_sink
   // holds its completions back never takes the records of another port. An ingress buffer fills
   // only half of them, because its requests wait in its own UR set, while an egress port's
   // request holds up the rest of its buffer.
-  logic [NUM_PORTS-1:0]             ur_valid;
-  logic [NUM_PORTS-1:0][     127:0] ur_hdr;
-  logic [NUM_PORTS-1:0][PORT_W-1:0] ur_port;
-  logic [NUM_PORTS-1:0]             ur_ready;
-  logic [NUM_PORTS-1:0]             ur_room;
-  logic [NUM_PORTS-1:0]             ur_open;
-  logic [NUM_PORTS-1:0]             ur_pick;
-  logic [NUM_PORTS-1:0]             ur_next_q;  // one-hot round-robin pointer
-  logic [        127:0]             ur_pick_hdr;
-  logic [   PORT_W-1:0]             ur_pick_port;
-  logic                             ur_take;
-  logic [NUM_PORTS-1:0]             flush_valid;
-  logic [NUM_PORTS-1:0][     127:0] flush_hdr;
-  logic [NUM_PORTS-1:0][PORT_W-1:0] flush_port;
-  logic [NUM_PORTS-1:0]             flush_ready_q;  // one-hot turn of an ingress buffer
-  logic [NUM_PORTS-1:0]             flush_take;
-  logic                             flush_any;
-  logic [NUM_PORTS-1:0]             record_room;
-  logic [NUM_PORTS-1:0]             record_flush_room;
-  logic [(1<<PORT_W)-1:0]           record_room_slot;  // one slot for every port number
+  logic [  NUM_PORTS-1:0]             ur_valid;
+  logic [  NUM_PORTS-1:0][     127:0] ur_hdr;
+  logic [  NUM_PORTS-1:0][PORT_W-1:0] ur_port;
+  logic [  NUM_PORTS-1:0]             ur_ready;
+  logic [  NUM_PORTS-1:0]             ur_room;
+  logic [  NUM_PORTS-1:0]             ur_open;
+  logic [  NUM_PORTS-1:0]             ur_pick;
+  logic [  NUM_PORTS-1:0]             ur_next_q;  // one-hot round-robin pointer
+  logic [          127:0]             ur_pick_hdr;
+  logic [     PORT_W-1:0]             ur_pick_port;
+  logic                               ur_take;
+  logic [  NUM_PORTS-1:0]             flush_valid;
+  logic [  NUM_PORTS-1:0][     127:0] flush_hdr;
+  logic [  NUM_PORTS-1:0][PORT_W-1:0] flush_port;
+  logic [  NUM_PORTS-1:0]             flush_ready_q;  // one-hot turn of an ingress buffer
+  logic [  NUM_PORTS-1:0]             flush_take;
+  logic                               flush_any;
+  logic [  NUM_PORTS-1:0]             record_room;
+  logic [  NUM_PORTS-1:0]             record_flush_room;
+  logic [(1<<PORT_W)-1:0]             record_room_slot;  // one slot for every port number
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ur
     assign ur_valid[port]       = ur_req[port].valid;
@@ -329,8 +329,8 @@ module cps_cfg_sink
 
   // THE TAKEN REQUEST
   logic                 ur_any_take;
-  logic [      127:0]   take_hdr;
-  logic [ PORT_W-1:0]   take_port;
+  logic [        127:0] take_hdr;
+  logic [   PORT_W-1:0] take_port;
   logic [NUM_PORTS-1:0] take_to;
 
   always_comb begin
@@ -358,22 +358,22 @@ module cps_cfg_sink
   // Flushed requests have entries of their own and never use the register port, so their
   // completions never wait for completion space that configuration requests hold. Each requester
   // port has its own records, which the local source offers at that port's egress.
-  cpl_info_t                    record_info_q [NUM_PORTS][PORT_RECORDS];
-  logic      [RECORD_PTR_W-1:0] record_wr_q   [NUM_PORTS];
-  logic      [RECORD_PTR_W-1:0] record_rd_q   [NUM_PORTS];
-  logic      [RECORD_CNT_W-1:0] record_count_q[NUM_PORTS];
+  cpl_info_t                    record_info_q    [NUM_PORTS] [PORT_RECORDS];
+  logic      [RECORD_PTR_W-1:0] record_wr_q      [NUM_PORTS];
+  logic      [RECORD_PTR_W-1:0] record_rd_q      [NUM_PORTS];
+  logic      [RECORD_CNT_W-1:0] record_count_q   [NUM_PORTS];
   logic      [RECORD_CNT_W-1:0] record_count_next[NUM_PORTS];
   logic      [   NUM_PORTS-1:0] record_pop;
 
   assign record_pop = record_valid & record_ready;
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_record
-    assign record_room[port]       = record_count_q[port] < RECORD_CNT_W'(PORT_RECORDS);
+    assign record_room[port] = record_count_q[port] < RECORD_CNT_W'(PORT_RECORDS);
     assign record_flush_room[port] = record_count_q[port] < RECORD_CNT_W'(FLUSH_RECORDS);
     assign record_count_next[port] = record_count_q[port] + RECORD_CNT_W'(take_to[port])
         - RECORD_CNT_W'(record_pop[port]);
-    assign record_valid[port]      = record_count_q[port] != '0;
-    assign record_info[port]       = record_info_q[port][record_rd_q[port]];
+    assign record_valid[port] = record_count_q[port] != '0;
+    assign record_info[port] = record_info_q[port][record_rd_q[port]];
 
     always_ff @(posedge clk) begin
       if (take_to[port]) begin

@@ -213,7 +213,7 @@ module cps_cfg_source
   logic                      record_slot_q   [NUM_EGRESS][NUM_VC];  // the slot offers the record
   logic                      record_taken_q  [NUM_EGRESS][NUM_VC];  // offer that an accept answers
   cps_desc_t                 head_desc_q;
-  cps_desc_t                 record_desc_q   [NUM_PORTS];
+  cps_desc_t                 record_desc_q   [ NUM_PORTS];
   logic      [NUM_PORTS-1:0] record_live;  // its port is reported up
   logic      [NUM_PORTS-1:0] record_in_flight;  // an offer of it may still be granted or accepted
   logic      [NUM_PORTS-1:0] record_drop;
@@ -307,8 +307,8 @@ module cps_cfg_source
   end
 
   // ACCEPTS
-  logic [NUM_VC-1:0][NUM_PORTS-1:0] record_pop_to;
-  entry_t                           record_accepted[NUM_VC];
+  logic   [NUM_VC-1:0][NUM_PORTS-1:0] record_pop_to;
+  entry_t                             record_accepted[NUM_VC];
 
   for (genvar vc = 0; vc < NUM_VC; vc++) begin : g_pop
     logic completion;
