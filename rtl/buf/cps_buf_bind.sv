@@ -51,6 +51,7 @@ bind cps_buf_vc cps_buf_checker #(
     .open_entry      (u_store.open_entry),
     .kill_valid      (u_store.kill_valid),
     .kill_entry      (u_store.kill_entry),
+    .kill_ready      (u_store.kill_ready),
     .read_phase      (u_store.read_phase),
     .cell_write      (u_store.cell_write),
     .cell_read       (u_store.cell_read_valid),

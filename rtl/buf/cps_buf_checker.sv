@@ -68,6 +68,7 @@ module cps_buf_checker
     input logic [ENTRY_W-1:0]              open_entry,
     input logic                            kill_valid,
     input logic [ENTRY_W-1:0]              kill_entry,
+    input logic                            kill_ready,
 
     // STORE ACCESS
     input logic               read_phase,
@@ -372,6 +373,11 @@ module cps_buf_checker
   a_rewind_without_pop :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cell_rewind |-> !cell_alloc && !cell_mark)
   else $error("cps_buf: cell taken or marked in the cycle of a rewind");
+
+  // The walker takes a killed head or a released flushed request only while it is idle
+  a_kill_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) kill_valid |-> kill_ready)
+  else $error("cps_buf: entry %0d given to the walker while it is busy", $sampled(kill_entry));
 
   a_walk_after_write :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_push |-> !(pend_valid && pend_cell == walk_cell))

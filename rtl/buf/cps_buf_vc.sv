@@ -139,9 +139,13 @@ module cps_buf_vc
   logic        [        CELL_W-1:0] cell_free_index_q;
 
   // UR SET ACCESS
-  // A release frees the entry through the killed TLP walker, ahead of a killed head. A header
-  // read takes the head store's read port, and the stream holds its head read for that cycle.
-  assign kill_valid      = voq_kill_valid || release_valid;
+  // A release frees the entry through the killed TLP walker, ahead of a killed head, once the
+  // walker is idle. A header read takes the head store's read port, and the stream holds its
+  // head read for that cycle.
+  logic release_take;
+
+  assign release_take    = release_valid && kill_ready;
+  assign kill_valid      = voq_kill_valid || release_take;
   assign kill_entry      = release_valid ? release_entry : voq_kill_entry;
   assign voq_kill_ready  = kill_ready && !release_valid;
   assign release_ready   = kill_ready;
@@ -193,7 +197,7 @@ module cps_buf_vc
       .desc_read_par        (desc_read_par),
       .kill_valid           (kill_valid),
       .kill_entry           (kill_entry),
-      .kill_flushed         (release_valid),
+      .kill_flushed         (release_take),
       .kill_ready           (kill_ready),
       .read_phase           (read_phase),
       .state_read_entry     (state_read_entry),
