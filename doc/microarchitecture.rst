@@ -208,8 +208,9 @@ alternating between the VCs:
    parity error is freed without a record.
 3. It holds the header until the sink takes it, which the sink does only
    while this port has a free record.
-4. It frees the entry through the killed TLP walker, with the credits of a
-   good TLP, so the NPH credit comes back only now.
+4. It frees the entry through the killed TLP walker once the walker is
+   idle, ahead of a killed head, with the credits of a good TLP, so the NPH
+   credit comes back only now.
 
 The requester of every request in the set is the buffer's own port, so the
 backlog of UR records that a stalled partner can build up is bounded by its
