@@ -440,17 +440,17 @@ a completion of status UR unless its sop beat had been taken on ``tx_*``
   and reported up again while a configuration request waits for completion
   space. The order between the completion of a flushed request and any
   other completion made by the switch is free.
-- The UR completions of requests queued to a port when it stopped being
-  reported up wait only for their own requester's port. A partner that
-  holds ``tx_ready`` low or withholds completion credits delays the
-  completions of the requests it sent, and each of those requests keeps its
-  credits (CREDITS_ALLOCATED does not advance for it) until the switch has
-  room for its completion. It delays neither the UR completions to another
-  port nor the report of the down port, with one exception. Requests that
-  had been taken into the down port's egress buffer are completed in the
-  order of that buffer, so up to 16 of them may wait behind a completion to
-  a stalled port, and the down port is reported up only after they have
-  gone.
+- The UR completions of requests that were queued to a port when it
+  stopped being reported up wait only for their own requester's port. A
+  partner that holds ``tx_ready`` low or withholds completion credits
+  delays the completions of the requests it sent, and each of those
+  requests keeps its credits (CREDITS_ALLOCATED does not advance for it)
+  until the switch has room for its completion. It delays neither the UR
+  completions to another port nor the report of the down port.
+- Requests that had already been accepted for the down port are completed
+  in the order of its egress buffer. Up to 16 of them may wait behind a
+  completion to a stalled port, and the down port is reported up only after
+  they have gone.
 - A request routed to a port that is not reported up is completed with UR
   as an unsupported request. Its completion shares the completion space of
   configuration requests, so the rule above does not cover it.
