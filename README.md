@@ -39,8 +39,10 @@ transaction-layer interfaces of its ports and the data link layers.
   an admit mask per ingress and TC for the ordering units, a guard band from
   the egress backlog, weighted round robin for VC0.
 - Link-down flush: queued and buffered non-posted requests of a downed port
-  are completed with UR, and the port is reported up only once nothing is
-  held for it.
+  are completed with UR, queued ones from a UR set in their own ingress
+  buffer and records kept per requester port, so a partner that holds its
+  completions back delays only its own, and the port is reported up only
+  once nothing is held for it.
 - Link power management: idle timers, L1 refused near protected slots, the
   upstream port in L1 only after every downstream port, D3hot, integrated
   clock gates on the receive units.
@@ -105,7 +107,9 @@ assertion in its unit's bound checker.
 
 ## Measured results
 
-The figures below come from this tree. The large ones are from
+The figures below come from this tree as it was before the flush isolation
+(the UR set and the records per requester port), and the tests that give
+them were not run again after it. The large ones are from
 `make test BUILD=large SEED=11`, the small ones from `make test BUILD=small`
 (seed 1), unless a row names other seeds.
 
@@ -138,7 +142,7 @@ register-file macros, and misses the clock. The synthesis report times the
 netlist with ideal clocks and wires taken from fan-out, and its layout
 estimate adds wires, a clock tree and port buffers (see `tools/`). OpenSTA
 times the same netlist with ideal clocks. Both builds' figures are from the
-RTL of this tree. The large run was ended by the out-of-memory killer while
+RTL of this tree before the flush isolation. The large run was ended by the out-of-memory killer while
 it wrote its later reports, so its figures come from the results report it
 had written before, and OpenSTA was not run on it.
 
@@ -261,9 +265,17 @@ fail `make test`. The list below also holds what is not built or not run.
   build), and the small build now has 724,458 cells. The first estimate that
   two thirds of the gates sat in the cell bookkeeping was a count printed
   early in synthesis, not a measurement of the netlist.
-- Link-down flush isolation is not built (review DR20). The UR records of a
-  flush leave in order, so a link partner that holds `tx_ready` low delays
-  the UR completions of every other port (test `flush_isolate`).
+- Link-down flush: requests that were already in the down port's egress
+  buffer are handed over in that buffer's order, so once the four UR records
+  of a stalled requester port are full, the requests behind it in the same
+  buffer wait too (up to 16 TLPs), and the down port is reported up only
+  after they have gone. A request routed to a port that is not reported up
+  is completed as an unsupported request through the register port and
+  shares the completion space of configuration requests. No test checks
+  the isolation of either case yet (see the test plan's planned cases). The
+  UR set hands its requests over one at a time, about six cycles each, and
+  its new logic (the UR set, the records per port) has not been through
+  synthesis, so its timing at 533 MHz is not measured.
 - Shared modules: one module (`cps_inject_shot`) keeps the one-shot
   injection state of the three hops. The round-robin arbiters of `cps_tas`,
   `cps_xbar` and `cps_cfg` and the ring FIFOs of `cps_tx_buffer`,
@@ -296,8 +308,9 @@ fail `make test`. The list below also holds what is not built or not run.
 - Coverage (`make coverage`): the top-level tests of the small build under
   Verilator reach 90.2 % of the RTL's lines and 90.6 % of its branches
   (coverage data of all 68 tests; the unit tests add to it). 66 of the 68
-  run clean there. `flush_isolate` fails as in the simulator, and
-  `bounded_wait` failed because the grants it watches were not public to
+  ran clean there. `flush_isolate` failed as it then did in the simulator
+  (it has not been run under Verilator since the flush isolation was built),
+  and `bounded_wait` failed because the grants it watches were not public to
   VPI in that build (now marked, not run again). Of the unit tests under
   Verilator, `ord` fails at its eighth cycle on the VC1 TC checker (a
   dequeue of an entry that does not head a TC queue) from Verilator's
