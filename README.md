@@ -108,8 +108,9 @@ assertion in its unit's bound checker.
 ## Measured results
 
 The figures below come from this tree as it was before the flush isolation
-(the UR set and the records per requester port), and the tests that give
-them were not run again after it. The large ones are from
+(the UR set and the records per requester port). After it, `throughput` was
+run again at the CI seeds and gave the same figures in both builds, and the
+other tests that give them were not run again. The large ones are from
 `make test BUILD=large SEED=11`, the small ones from `make test BUILD=small`
 (seed 1), unless a row names other seeds.
 
