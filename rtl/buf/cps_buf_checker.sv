@@ -68,6 +68,7 @@ module cps_buf_checker
     input logic [ENTRY_W-1:0]              open_entry,
     input logic                            kill_valid,
     input logic [ENTRY_W-1:0]              kill_entry,
+    input logic                            kill_ready,
 
     // STORE ACCESS
     input logic               read_phase,
@@ -89,6 +90,10 @@ module cps_buf_checker
     input logic                  bcast_valid,
     input logic [NUM_EGRESS-1:0] bcast_pending,
     input logic                  deq_killed,
+    input logic                  move_valid,
+    input logic                  move_stored,
+    input logic                  move_np,
+    input logic                  move_flushed,
     input logic                  enq_valid,
     input logic [    LIST_W-1:0] enq_list,
     input logic [    LIST_W-1:0] acc_list,
@@ -369,6 +374,11 @@ module cps_buf_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) cell_rewind |-> !cell_alloc && !cell_mark)
   else $error("cps_buf: cell taken or marked in the cycle of a rewind");
 
+  // The walker takes a killed head or a released flushed request only while it is idle
+  a_kill_when_idle :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) kill_valid |-> kill_ready)
+  else $error("cps_buf: entry %0d given to the walker while it is busy", $sampled(kill_entry));
+
   a_walk_after_write :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) walk_push |-> !(pend_valid && pend_cell == walk_cell))
   else $error("cps_buf: killed TLP cell freed before its write");
@@ -417,6 +427,12 @@ module cps_buf_checker
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
       acc_valid && acc_bcast |-> bcast_valid && bcast_pending[acc_egress])
   else $error("cps_buf: broadcast accept for a copy that is not pending");
+
+  // Only a stored request to a flushed egress leaves its queue for the UR set
+  a_move_flushed_request :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) move_valid |-> deq_killed && move_stored && move_np
+      && move_flushed)
+  else $error("cps_buf: a TLP moved to the UR set that is not a stored request to a flushed egress");
 
   a_kill_without_accept :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) deq_killed |-> !acc_valid)

@@ -10,6 +10,7 @@ module cps_cfg_sink
     cps_egress_if.sink  lsink,
     cps_credit_if.owner lsink_crd,
     cps_hdr_if.cfg      ur_req   [NUM_PORTS],
+    cps_hdr_if.cfg      ur_flush [NUM_PORTS],
 
     // REGISTER PORT
     input  logic      cpl_space,
@@ -17,11 +18,10 @@ module cps_cfg_sink
     output link_req_t link_req,
     input  logic      link_grant,
 
-    // UR RECORDS TO THE LOCAL SOURCE
-    output logic                   record_valid,
-    output cpl_info_t              record_info,
-    output logic      [PORT_W-1:0] record_port,
-    input  logic                   record_ready,
+    // UR RECORDS TO THE LOCAL SOURCE, BY REQUESTER PORT
+    output logic      [NUM_PORTS-1:0] record_valid,
+    output cpl_info_t                 record_info [NUM_PORTS],
+    input  logic      [NUM_PORTS-1:0] record_ready,
 
     // PORTS THAT QUEUED ENTRIES WILL COMPLETE TO
     output logic [NUM_PORTS-1:0] queued,
@@ -39,7 +39,9 @@ module cps_cfg_sink
 );
 
   localparam int HDR_DW = 4;
-  localparam int RECORDS = 8;  // flushed requests waiting for their UR completion
+  localparam int PORT_RECORDS = 4;  // flushed requests of one requester port waiting for their UR completion
+  localparam int FLUSH_RECORDS = 2;  // of them, those an ingress buffer may fill
+  localparam int RECORD_CNT_W = $clog2(PORT_RECORDS + 1);
 
   // CREDITS, one pool per class shared by both VCs
   // A class reports its free entries, and the scheduler takes off the grant still in flight.
@@ -244,29 +246,58 @@ module cps_cfg_sink
 
   assign release_np_pop = np_pop;
 
-  // FLUSHED REQUESTS FROM PORTS WHOSE LINK WENT DOWN
-  logic [NUM_PORTS-1:0]             ur_valid;
-  logic [NUM_PORTS-1:0][     127:0] ur_hdr;
-  logic [NUM_PORTS-1:0][PORT_W-1:0] ur_port;
-  logic [NUM_PORTS-1:0]             ur_ready;
-  logic [NUM_PORTS-1:0]             ur_pick;
-  logic [        127:0]             ur_pick_hdr;
-  logic [   PORT_W-1:0]             ur_pick_port;
-  logic                             ur_take;
+  // FLUSHED REQUESTS
+  // The ingress buffers hand over the requests that left the queues of a port that is not
+  // reported up, and the egress ports those that were in their egress buffers when the link went
+  // down. Each is taken only while its requester port has a free record, so a port whose partner
+  // holds its completions back never takes the records of another port. An ingress buffer fills
+  // only half of them, because its requests wait in its own UR set, while an egress port's
+  // request holds up the rest of its buffer.
+  logic [  NUM_PORTS-1:0]             ur_valid;
+  logic [  NUM_PORTS-1:0][     127:0] ur_hdr;
+  logic [  NUM_PORTS-1:0][PORT_W-1:0] ur_port;
+  logic [  NUM_PORTS-1:0]             ur_ready;
+  logic [  NUM_PORTS-1:0]             ur_room;
+  logic [  NUM_PORTS-1:0]             ur_open;
+  logic [  NUM_PORTS-1:0]             ur_pick;
+  logic [          127:0]             ur_pick_hdr;
+  logic [     PORT_W-1:0]             ur_pick_port;
+  logic                               ur_take;
+  logic [  NUM_PORTS-1:0]             flush_valid;
+  logic [  NUM_PORTS-1:0][     127:0] flush_hdr;
+  logic [  NUM_PORTS-1:0][PORT_W-1:0] flush_port;
+  logic [  NUM_PORTS-1:0]             flush_ready_q;  // one-hot turn of an ingress buffer
+  logic [  NUM_PORTS-1:0]             flush_take;
+  logic                               flush_any;
+  logic [  NUM_PORTS-1:0]             record_room;
+  logic [  NUM_PORTS-1:0]             record_flush_room;
+  logic [(1<<PORT_W)-1:0]             record_room_slot;  // one slot for every port number
 
   for (genvar port = 0; port < NUM_PORTS; port++) begin : g_ur
-    assign ur_valid[port]     = ur_req[port].valid;
-    assign ur_hdr[port]       = ur_req[port].hdr;
-    assign ur_port[port]      = ur_req[port].port;
-    assign ur_req[port].ready = ur_ready[port];
+    assign ur_valid[port]       = ur_req[port].valid;
+    assign ur_hdr[port]         = ur_req[port].hdr;
+    assign ur_port[port]        = ur_req[port].port;
+    assign ur_req[port].ready   = ur_ready[port];
+    assign flush_valid[port]    = ur_flush[port].valid;
+    assign flush_hdr[port]      = ur_flush[port].hdr;
+    assign flush_port[port]     = ur_flush[port].port;
+    assign ur_flush[port].ready = flush_ready_q[port];
+    assign ur_room[port]        = record_room_slot[ur_port[port]];
   end
+
+  // An ingress buffer's turn is registered, so its handover crosses no unit boundary within a
+  // cycle. An egress handover is taken in a cycle that is not an ingress buffer's turn.
+  assign record_room_slot = (1 << PORT_W)'(record_room);
+  assign flush_take       = flush_valid & flush_ready_q;
+  assign flush_any        = |flush_take;
+  assign ur_open          = flush_any ? '0 : ur_valid & ur_room;
 
   cps_rr_arbiter #(
       .WIDTH(NUM_PORTS)
   ) u_ur_arbiter (
       .clk    (clk),
       .rst_n  (pcie_rst_n),
-      .request(ur_valid),
+      .request(ur_open),
       .grant  (ur_pick),
       .take   (ur_take),
       .winner (ur_pick),
@@ -285,54 +316,105 @@ module cps_cfg_sink
     end
   end
 
-  // UR RECORDS
-  // Flushed requests have entries of their own and never use the register port, so their
-  // completions never wait for completion space that configuration requests hold.
-  typedef struct packed {
-    cpl_info_t         info;
-    logic [PORT_W-1:0] port;
-  } record_t;
+  assign ur_ready = pcie_rst_n ? ur_pick : '0;
+  assign ur_take  = |ur_ready;
 
-  record_t               record_new;
-  record_t               record_head;
-  record_t [RECORDS-1:0] record_slots;
-  logic    [ PORT_W-1:0] record_port_q [RECORDS];
-  logic    [RECORDS-1:0] record_held_q;
-  logic                  record_room;
-  logic                  record_pop;
-  logic                  record_full;
+  // THE TAKEN REQUEST
+  logic                 ur_any_take;
+  logic [        127:0] take_hdr;
+  logic [   PORT_W-1:0] take_port;
+  logic [NUM_PORTS-1:0] take_to;
 
-  assign record_full = !record_room;
-  assign ur_ready    = (!record_full && pcie_rst_n) ? ur_pick : '0;
-  assign ur_take    = |ur_ready;
-  assign record_pop = record_valid && record_ready;
-
-  assign record_new.info = ur_info(ur_pick_hdr);
-  assign record_new.port = ur_pick_port;
-
-  cps_fifo #(
-      .WIDTH($bits(record_t)),
-      .DEPTH(RECORDS)
-  ) u_records (
-      .clk       (clk),
-      .rst_n     (pcie_rst_n),
-      .push_valid(ur_take),
-      .push_ready(record_room),
-      .push_data (record_new),
-      .pop_valid (record_valid),
-      .pop_ready (record_pop),
-      .pop_data  (record_head),
-      .count     (),
-      .held      (record_held_q),
-      .slots     (record_slots)
-  );
-
-  for (genvar entry = 0; entry < RECORDS; entry++) begin : g_record_entry
-    assign record_port_q[entry] = record_slots[entry].port;
+  always_comb begin
+    take_hdr  = ur_pick_hdr;
+    take_port = ur_pick_port;
+    if (flush_any) begin
+      take_hdr  = '0;
+      take_port = '0;
+      for (int port = 0; port < NUM_PORTS; port++) begin
+        if (flush_take[port]) begin
+          take_hdr  = take_hdr | flush_hdr[port];
+          take_port = take_port | flush_port[port];
+        end
+      end
+    end
   end
 
-  assign record_info = record_head.info;
-  assign record_port = record_head.port;
+  assign ur_any_take = ur_take || flush_any;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_take_to
+    assign take_to[port] = ur_any_take && take_port == PORT_W'(port);
+  end
+
+  // UR RECORDS
+  // Flushed requests have entries of their own and never use the register port, so their
+  // completions never wait for completion space that configuration requests hold. Each requester
+  // port has its own records, which the local source offers at that port's egress.
+  logic [RECORD_CNT_W-1:0] record_count_q   [NUM_PORTS];
+  logic [RECORD_CNT_W-1:0] record_count_next[NUM_PORTS];
+  logic [   NUM_PORTS-1:0] record_pop;
+
+  assign record_pop = record_valid & record_ready;
+
+  for (genvar port = 0; port < NUM_PORTS; port++) begin : g_record
+    assign record_flush_room[port] = record_count_q[port] < RECORD_CNT_W'(FLUSH_RECORDS);
+    assign record_count_next[port] = record_count_q[port] + RECORD_CNT_W'(take_to[port])
+        - RECORD_CNT_W'(record_pop[port]);
+
+    cps_fifo #(
+        .WIDTH($bits(cpl_info_t)),
+        .DEPTH(PORT_RECORDS)
+    ) u_records (
+        .clk       (clk),
+        .rst_n     (pcie_rst_n),
+        .push_valid(take_to[port]),
+        .push_ready(record_room[port]),
+        .push_data (ur_info(take_hdr)),
+        .pop_valid (record_valid[port]),
+        .pop_ready (record_pop[port]),
+        .pop_data  (record_info[port]),
+        .count     (record_count_q[port]),
+        .held      (),
+        .slots     ()
+    );
+  end
+
+  // TURN OF AN INGRESS BUFFER
+  // A buffer gets the next cycle when its port will still have a free record then. After an
+  // ingress take, a waiting egress handover gets the next cycle, so neither path starves.
+  logic [NUM_PORTS-1:0] flush_open;
+  logic [NUM_PORTS-1:0] flush_turn;
+
+  always_comb begin
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      flush_open[port] = flush_valid[port] && !flush_take[port]
+          && record_count_next[port] < RECORD_CNT_W'(FLUSH_RECORDS);
+    end
+    if (flush_any && |(ur_valid & ur_room)) begin
+      flush_open = '0;
+    end
+  end
+
+  cps_rr_arbiter #(
+      .WIDTH(NUM_PORTS)
+  ) u_flush_arbiter (
+      .clk    (clk),
+      .rst_n  (pcie_rst_n),
+      .request(flush_open),
+      .grant  (flush_turn),
+      .take   (|flush_turn),
+      .winner (flush_turn),
+      .stay   (1'b0),
+      .pointer()
+  );
+
+  always_ff @(posedge clk) begin
+    if (!pcie_rst_n) begin
+      flush_ready_q <= '0;
+    end else begin
+      flush_ready_q <= flush_turn;
+    end
+  end
 
   // ERROR LOG OF A FLUSHED REQUEST
   logic              flush_new_q;
@@ -343,14 +425,14 @@ module cps_cfg_sink
     if (!pcie_rst_n) begin
       flush_new_q <= 1'b0;
     end else begin
-      flush_new_q <= ur_take;
+      flush_new_q <= ur_any_take;
     end
   end
 
   always_ff @(posedge clk) begin
-    if (ur_take) begin
-      flush_hdr_q  <= ur_pick_hdr;
-      flush_func_q <= FUNC_W'(ur_pick_port);
+    if (ur_any_take) begin
+      flush_hdr_q  <= take_hdr;
+      flush_func_q <= FUNC_W'(take_port);
     end
   end
 
@@ -373,10 +455,8 @@ module cps_cfg_sink
           queued[port] = 1'b1;
         end
       end
-      for (int entry = 0; entry < RECORDS; entry++) begin
-        if (record_held_q[entry] && record_port_q[entry] == PORT_W'(port)) begin
-          queued[port] = 1'b1;
-        end
+      if (record_valid[port] || flush_valid[port]) begin
+        queued[port] = 1'b1;
       end
       // A handover still waiting for a record keeps its requester's port from being reported up
       for (int egress = 0; egress < NUM_PORTS; egress++) begin

@@ -39,8 +39,10 @@ transaction-layer interfaces of its ports and the data link layers.
   an admit mask per ingress and TC for the ordering units, a guard band from
   the egress backlog, weighted round robin for VC0.
 - Link-down flush: queued and buffered non-posted requests of a downed port
-  are completed with UR, and the port is reported up only once nothing is
-  held for it.
+  are completed with UR, queued ones from a UR set in their own ingress
+  buffer and records kept per requester port, so a partner that holds its
+  completions back delays only its own, and the port is reported up only
+  once nothing is held for it.
 - Link power management: idle timers, L1 refused near protected slots, the
   upstream port in L1 only after every downstream port, D3hot, integrated
   clock gates on the receive units.
@@ -106,7 +108,10 @@ assertion in its unit's bound checker.
 
 ## Measured results
 
-The figures below come from this tree. The large ones are from
+The figures below come from this tree as it was before the flush isolation
+(the UR set and the records per requester port). After it, `throughput` was
+run again at the CI seeds and gave the same figures in both builds, and the
+other tests that give them were not run again. The large ones are from
 `make test BUILD=large SEED=11`, the small ones from `make test BUILD=small`
 (seed 1), unless a row names other seeds.
 
@@ -139,7 +144,10 @@ register-file macros, and misses the clock. The synthesis report times the
 netlist with ideal clocks and wires taken from fan-out, and its layout
 estimate adds wires, a clock tree and port buffers (see `tools/`). OpenSTA
 times the same netlist with ideal clocks and no wires. The synthesis
-figures below are from the RTL of this tree, synthesized with two threads.
+figures below were taken with two threads on this tree before its last
+changes (the link-down flush isolation, the shared arbiter and queue
+modules and the crossbar's wait turn), which have not been through
+synthesis.
 
 The whole small build took 17 minutes and 4.3 GB. The whole large build
 held 7.2 GB after 18 minutes, still before mapping, and we ended it there
@@ -345,9 +353,17 @@ fail `make test`. The list below also holds what is not built or not run.
   build), and the small build now has 724,314 cells. The first estimate that
   two thirds of the gates sat in the cell bookkeeping was a count printed
   early in synthesis, not a measurement of the netlist.
-- Link-down flush isolation is not built (review DR20). The UR records of a
-  flush leave in order, so a link partner that holds `tx_ready` low delays
-  the UR completions of every other port (test `flush_isolate`).
+- Link-down flush: requests that were already in the down port's egress
+  buffer are handed over in that buffer's order, so once the four UR records
+  of a stalled requester port are full, the requests behind it in the same
+  buffer wait too (up to 16 TLPs), and the down port is reported up only
+  after they have gone. A request routed to a port that is not reported up
+  is completed as an unsupported request through the register port and
+  shares the completion space of configuration requests. No test checks
+  the isolation of either case yet (see the test plan's planned cases). The
+  UR set hands its requests over one at a time, about six cycles each, and
+  its new logic (the UR set, the records per port) has not been through
+  synthesis, so its timing at 533 MHz is not measured.
 - Shared modules: the round-robin picks of `cps_tas`, `cps_xbar` and
   `cps_cfg` come from `cps_rr_arbiter`, and the flop queues of
   `cps_tx_buffer`, `cps_cfg_sink` and `cps_cfg_source` from `cps_fifo`.
@@ -358,7 +374,9 @@ fail `make test`. The list below also holds what is not built or not run.
   `cps_xbar_stream`. There the induction fails on a state that cannot be
   reached (a tracked egress that is not one-hot), and the property-directed
   proof had not closed after about four minutes of solver time, so the
-  stream rests on `unit.xbar` and the top-level tests. The local source's
+  stream rests on `unit.xbar` and the top-level tests. The per-port UR records and
+  the two UR hand-over picks of `cps_cfg_sink`, added with the flush
+  isolation, use the same modules and have no such proof. The local source's
   choice between its two heads when they share a slot is a toggle, not a
   pick, and stays as it is.
 - Reference model: the link partners tell the model of every change of
@@ -390,7 +408,9 @@ fail `make test`. The list below also holds what is not built or not run.
 - Coverage (`make coverage`): the top-level tests of the small build under
   Verilator reach 90.2 % of the RTL's lines and 90.6 % of its branches
   (coverage data of all 68 tests; the unit tests add to it). 66 of the 68
-  run clean there. `flush_isolate` fails as in the simulator, and
+  run clean there. `flush_isolate` failed as it then did in the simulator
+  (it has not been run under Verilator since the flush isolation was built),
+  and
   `bounded_wait` failed because the grants it watches were not public to
   VPI in that build (now marked, not run again). The unit test `ord` failed
   under Verilator at its eighth cycle on the VC1 TC checker (a dequeue of
