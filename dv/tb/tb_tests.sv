@@ -1998,7 +1998,7 @@ module tb_tests
         credit_hold[NUM_PORTS-1] = 1'b1;
       end
       "schedule", "sched_swap", "sched_commit", "sched_cross", "sched_slow_ingress", "sched_lead", "sched_backlog",
-      "wrr", "sched_regs", "sched_tc_slots", "sched_tc_guard":
+      "wrr", "sched_regs", "sched_tc_slots", "sched_tc_guard", "sched_guard_stored":
       setup_sched_test();
       default: ;
     endcase
@@ -2066,6 +2066,7 @@ module tb_tests
       "pme_gather": test_pme_gather();
       "sched_tc_slots": test_sched_tc_slots();
       "sched_tc_guard": test_sched_tc_guard();
+      "sched_guard_stored": test_sched_guard_stored();
       "flush_isolate": test_flush_isolate();
       "flush_backlog": test_flush_backlog();
       "par_local": test_par_local();

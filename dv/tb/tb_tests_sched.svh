@@ -937,6 +937,183 @@
     sched_results("sched_tc_guard", 16);
   endtask
 
+  // GUARD STORED: a stored TLP leaving the stream does not hold a short VC1 write
+  // Egress 2's 2000 ns slot names ingress 3 and TC 7, which no TLP uses, and a
+  // 400 ns shared slot follows. Port 0's 512-byte VC1 write V to port 3 is stored
+  // and waits for port 3's VC1 posted data credit, which is raised so that V is
+  // accepted 20 to 40 ns before the slot ends. Port 0's 4-byte VC1 write G and
+  // port 1's 4-byte VC0 write H, both to port 2, wait for the slot's end. The
+  // stream term of V leaves G room before the next slot, and VC1 goes first in
+  // shared time, so G starts ahead of H and both before the next slot.
+  localparam int STORED_EGRESS = 2;
+  localparam int STORED_VC1_SOURCE = 0;
+  localparam int STORED_VC0_SOURCE = 1;
+  localparam int STORED_FAR = 3;  // egress of V, without a schedule
+  localparam int STORED_NAMED = 3;  // ingress of the protected slot
+  localparam int STORED_TC = 1;
+  localparam int STORED_SLOT_NS = 2000;
+  localparam int STORED_SHARED_NS = 400;
+  localparam int STORED_GUARD_NS = 1000;
+  localparam int STORED_LINK_RATE = (NUM_PORTS == 8) ? 'h0fc0 : 'h07e0;  // reset value
+  localparam int STORED_ROUNDS = 8;  // after one round that finds the credit-to-pins lag
+  localparam int STORED_EARLY_NS = 40;  // V accepted this far before the slot's end at most
+  localparam int STORED_LATE_NS = 20;  // and at least this far
+  localparam int GRANT_TO_PINS = 6;  // cycles from a grant's decision to its first beat, nothing ahead
+
+  // Link time in bytes for ns, as the guard band rounds it
+  function automatic longint stored_link_bytes(input longint ns);
+    if (ns > 65535) ns = 65535;
+    if (ns < 0) ns = 0;
+    return (ns * STORED_LINK_RATE) >>> 8;
+  endfunction
+
+  function automatic int tlp_beats(input tlp_t tlp);
+    return (tlp.ndw + BEAT_DW - 1) / BEAT_DW;
+  endfunction
+
+  // The guard band terms of G at its first decision without a covering slot.
+  // Returns 1 when G fits before the next slot with V stored at its grant.
+  function automatic bit stored_g_fits(input tlp_t g_write, input tlp_t v_write);
+    int beat_bytes;
+    longint stream_bytes;
+    longint window_bytes;
+    longint need;
+    longint room;
+    beat_bytes = 4 * BEAT_DW;
+    // Stream term: V's busy time from its accept, with nothing matched ahead of
+    // it on egress 3, not yet lowered by the cycles since, and G's own grant
+    stream_bytes = longint'(MAX_TLP_BEATS - 1 + tlp_beats(v_write) + tlp_beats(g_write)) * beat_bytes;
+    // Egress 2 is idle and nothing is in flight on it, so the stream term is A
+    need = longint'(tlp_beats(g_write) * beat_bytes + 8) + stream_bytes;
+    // The guard time passes the slot's end at end + 2 ns, within one cycle
+    room = stored_link_bytes(STORED_SHARED_NS - 4);
+    window_bytes = (longint'(STORED_GUARD_NS) * STORED_LINK_RATE) >>> 8;
+    $display("NOTE sched_guard_stored: G needs %0d bytes of link time (stream term %0d), %0d are left to the next slot",
+             need, stream_bytes, room);
+    $display("NOTE sched_guard_stored: with V taken as not stored the stream term would be %0d bytes (GUARD_WINDOW)",
+             window_bytes);
+    if (need - stream_bytes + window_bytes <= room) begin
+      $display("NOTE sched_guard_stored: G would fit even with the guard window, so this case cannot tell the two apart");
+    end
+    return need <= room;
+  endfunction
+
+  task automatic test_sched_guard_stored();
+    int entries[NUM_PORTS][$];
+    int entry;
+    int in_window;
+    longint start;
+    longint lag;
+    tx_log_enable = 1'b1;
+    entries[STORED_EGRESS] = '{
+        slot_entry(1 << STORED_NAMED, 1 << TC_SECOND, STORED_SLOT_NS),
+        slot_entry(0, 0, STORED_SHARED_NS)
+    };
+    sched_write(STORED_EGRESS, SCHED_GUARD, STORED_GUARD_NS);
+    sched_check(STORED_EGRESS, SCHED_GUARD);
+    sched_install(1 << STORED_EGRESS, entries, start);
+    wait_ns(start + 500);
+    sched_check(STORED_EGRESS, SCHED_STATUS);
+    lag = -1;
+    in_window = 0;
+    for (int round = 0; round <= STORED_ROUNDS; round++) begin
+      longint slot;
+      longint slot_end;
+      longint next;
+      longint release_cycle;
+      longint g_start;
+      longint h_start;
+      longint v_start;
+      longint v_end;
+      int g_index;
+      int h_index;
+      int v_index;
+      tlp_t v_write;
+      tlp_t g_write;
+      tlp_t h_write;
+      string what;
+      slot = next_slot(STORED_EGRESS, ptp_now() - 250, entry);
+      slot_end = slot + STORED_SLOT_NS;
+      next = slot + STORED_SLOT_NS + STORED_SHARED_NS;
+      what = $sformatf("round %0d, slot from %0d ns", round, slot);
+      note_phase(what);
+
+      // V first, stored long before its credit comes
+      v_write = vc1_tlp(STORED_VC1_SOURCE, STORED_FAR, STORED_TC, MAX_PAYLOAD_DW);
+      send(STORED_VC1_SOURCE, v_write);
+      wait_ns(slot + STORED_SLOT_NS / 2);
+      g_write = vc1_tlp(STORED_VC1_SOURCE, STORED_EGRESS, STORED_TC, 1);
+      h_write = vc1_tlp(STORED_VC0_SOURCE, STORED_EGRESS, 0, 1);
+      send(STORED_VC1_SOURCE, g_write);
+      send(STORED_VC0_SOURCE, h_write);
+      if (round == 0 && !stored_g_fits(g_write, v_write)) begin
+        tb_error("sched_guard_stored: G does not fit before the next slot by the specified terms, so the case is wrong");
+      end
+
+      // The first round raises the credit early and measures when V reaches the
+      // pins; the others aim V's first beat between the window's bounds
+      if (lag < 0) release_cycle = cm_sched_cycle_at(slot_end - 300);
+      else release_cycle = cm_sched_cycle_at(slot_end - 25) - lag + (round % 3) - 1;
+      while (cycle < release_cycle) @(negedge clk);
+      partner_grant[STORED_FAR][1][FC_PD] += MAX_PAYLOAD_DW / 4;
+
+      wait_ns(next + 200);
+      v_index = sent_index(STORED_FAR, v_write);
+      g_index = sent_index(STORED_EGRESS, g_write);
+      h_index = sent_index(STORED_EGRESS, h_write);
+      if (v_index < 0) begin
+        tb_error($sformatf("%s: V had not left at port %0d", what, STORED_FAR));
+        wait_ns(next + STORED_SLOT_NS + STORED_SHARED_NS + 200);
+        continue;
+      end
+      v_start = tx_log[STORED_FAR][v_index].sop_cycle;
+      v_end = tx_log[STORED_FAR][v_index].eop_cycle;
+      if (lag < 0) lag = v_start - release_cycle;
+
+      // V's accept lies in the GRANT_TO_PINS cycles up to its first beat
+      $display("[%0d] %s: V on port %0d pins from %0d to %0d ns after the slot's end, credit raised %0d cycles ahead",
+               cycle, what, STORED_FAR, cm_sched_ptp(v_start) - slot_end, cm_sched_ptp(v_end) - slot_end,
+               v_start - release_cycle);
+      if (round > 0) begin
+        if (cm_sched_ptp(v_start - GRANT_TO_PINS) < slot_end - STORED_EARLY_NS ||
+            cm_sched_ptp(v_start) > slot_end - STORED_LATE_NS) begin
+          tb_error($sformatf("%s: V's accept is not surely %0d to %0d ns before the slot's end (first beat at %0d ns)",
+                             what, STORED_LATE_NS, STORED_EARLY_NS, cm_sched_ptp(v_start) - slot_end));
+        end else in_window++;
+      end
+
+      if (g_index < 0 || h_index < 0) begin
+        tb_error($sformatf("%s: %s%sdid not start at port %0d before the next protected slot at %0d ns", what,
+                           (g_index < 0) ? "G " : "", (h_index < 0) ? "H " : "", STORED_EGRESS, next));
+        wait_ns(next + STORED_SLOT_NS + STORED_SHARED_NS + 200);
+        continue;
+      end
+      g_start = tx_log[STORED_EGRESS][g_index].sop_cycle;
+      h_start = tx_log[STORED_EGRESS][h_index].sop_cycle;
+      $display("[%0d] %s: G starts %0d ns and H %0d ns after the slot's end, the next slot %0d ns after it", cycle,
+               what, cm_sched_ptp(g_start) - slot_end, cm_sched_ptp(h_start) - slot_end, STORED_SHARED_NS);
+      if (cm_sched_ptp(g_start) < slot_end || cm_sched_ptp(h_start) < slot_end) begin
+        tb_error($sformatf("%s: G or H started inside the protected slot, which admits neither", what));
+      end
+      if (cm_sched_ptp(tx_log[STORED_EGRESS][g_index].eop_cycle) >= next ||
+          cm_sched_ptp(tx_log[STORED_EGRESS][h_index].eop_cycle) >= next) begin
+        tb_error($sformatf("%s: G or H ran into the next protected slot", what));
+      end
+      if (g_start >= h_start) begin
+        tb_error($sformatf("%s: H (VC0) started at cycle %0d, not after G (VC1) at cycle %0d", what, h_start,
+                           g_start));
+      end
+    end
+    $display("RESULT sched_guard_stored_rounds=%0d with V accepted %0d to %0d ns before the slot's end", in_window,
+             STORED_LATE_NS, STORED_EARLY_NS);
+    if (cm_sched_stat(SCHED_INTRUDED) != 0) begin
+      tb_error($sformatf("sched_guard_stored: %0d TLPs overlapped a slot that does not admit them",
+                         cm_sched_stat(SCHED_INTRUDED)));
+    end
+    stop_all();
+    drain();
+  endtask
+
   // SET-UP
   function automatic void setup_sched_test();
     sched_selected = -1;
@@ -947,6 +1124,11 @@
     // A start near the 32-bit wrap of the time's low word
     ptp_base = (test_name == "sched_commit") ? 64'h0000_0000_ffff_b1e0 : 64'h0000_0012_3400_0000;
     cm_sched_clock(ptp_base);
+    if (test_name == "sched_guard_stored") begin
+      tc_vc1[STORED_TC] = 1'b1;
+      partner_credit[STORED_FAR][1][FC_PD] = 0;
+      credit_hold[STORED_FAR] = 1'b1;
+    end
     if (test_name == "sched_backlog") begin
       partner_credit[1][0][FC_PD] = 0;
       partner_credit[1][0][FC_PH] = 0;
