@@ -154,6 +154,14 @@ sched_tc_guard     egress 3 has a 60 ns slot for ingress 1 with TCs 5 and 6,
                    must start in it within 8 cycles of jitter and the TC6
                    write in its own slot, and no TLP may overlap a slot that
                    does not admit it (review DR17), 8 rounds
+sched_guard_stored egress 2 has GUARD_WINDOW 1000 ns, a 2000 ns slot for
+                   ingress 3 and TC 7 and a 400 ns shared slot; in the
+                   protected slot port 0 sends a 4-byte VC1 write G and port 1
+                   a 4-byte VC0 write H to port 2, while port 0's stored
+                   512-byte VC1 write V to port 3 gets its credit so that it
+                   is accepted 20 to 40 ns before the slot ends; G must start
+                   before H and both after the slot and before the next one,
+                   8 rounds after one that measures the credit-to-pins lag
 ================== ==========================================================
 
 For every TLP that leaves an egress with ENABLE set, the model checks the
@@ -1096,28 +1104,49 @@ gives each candidate of that ingress and VC a stream term of at least
 ``W = floor(GUARD_WINDOW * LINK_RATE / 256)``. A candidate that fits before
 the next protected slot by the specified terms, but not with ``W``, waits
 until the stream is empty, and a TLP of another ingress can take its place.
-The case below shows this at the pins. It is not yet a test:
+The case below shows this at the pins. It is the test
+``sched_guard_stored``, which runs the same ports and sizes in both builds:
 
-- Setup, small build: VC1 enabled on ports 0, 2 and 3, with TC 1 mapped to
-  VC1. Egress 2 runs a schedule with ENABLE set, GUARD_WINDOW of 1000 ns
-  (``W`` is 7,875 bytes at the reset LINK_RATE) and a table of two entries:
-  a protected slot of 2000 ns naming ingress 3 and TC 7, which no TLP uses,
-  then a shared slot of 400 ns.
+- Setup: VC1 enabled on ports 0, 2 and 3, with TC 1 mapped to VC1. Egress
+  2 runs a schedule with ENABLE set, GUARD_WINDOW of 1000 ns (``W`` is 7,875
+  bytes small and 15,750 large at the reset LINK_RATE) and a table of two
+  entries: a protected slot of 2000 ns naming ingress 3 and TC 7, which no
+  TLP uses, then a shared slot of 400 ns.
 - Stimulus: during a protected slot of egress 2, port 0 sends a 4-byte VC1
   TC1 memory write G to port 2 and port 1 sends a 4-byte VC0 memory write H
   to port 2. Both wait for the slot to end. Port 0 has also sent a 512-byte
   VC1 TC1 memory write V to port 3, which waits fully stored because port
   3's partner shows no VC1 posted data credit. The partner then raises that
-  credit so that V is accepted 20 to 40 ns before the protected slot ends,
-  and V's 33 beats are still leaving port 0's VC1 read stream when it ends.
+  credit so that V is accepted 20 to 40 ns before the protected slot ends.
+  V's beats (33 small, 17 large) are then still leaving port 0's VC1 read
+  stream when the guard time first passes the slot's end.
 - Required: at port 2's TX pins G starts before H, and both start before the
   next protected slot. In the shared slot VC1 goes before VC0, and G may be
-  granted as soon as no slot covers the guard time, since its term ``A`` is
-  the stream term of about 70 beats (about 1,100 bytes, V being stored at
-  its grant) against about 3,000 bytes of link time to the next slot.
+  granted as soon as no slot covers the guard time. Its term ``A`` is the
+  stream term, at most 67 beats (1,072 bytes) small and 34 beats (1,088
+  bytes) large with V stored at its grant, and G needs that plus 24 bytes
+  against 3,118 bytes small and 6,237 large of link time to the next slot.
   H, granted behind G, waits for it at the egress.
 - The mutant holds G until V has left the stream, because it needs ``W``
   before the next slot, so H is granted first and starts first.
+
+The accept itself is not seen at the pins. It lies within the six cycles
+before V's first beat at port 3, so the test measures the lag from the
+credit to that beat in a first round, then places the beat 23 to 27 ns
+before the slot's end, and fails a round whose beat does not bound the
+accept inside the 20 to 40 ns. The unchanged tree passes in both builds
+(G about 37 ns after the slot's end small and 7 ns large, H one cycle
+later). With D3_01 applied to a copy and the row run against this test, H
+starts 2 ns after the slot's end and G 9 to 43 ns, so every round after
+the first fails in both builds. The mutant table still runs the row against
+``random``.
+
+The order of G and H rests on the specification's rule that unnamed VC1
+TLPs go before VC0 in shared time. The specification does not say whether
+an egress may grant VC0 while the stream of its VC1 candidate declines the
+grant, and it promises no start within the first shared slot, only the
+bounded wait. What the schedule itself requires is that neither G nor H has
+a beat in either protected slot, which the test and the model both check.
 
 Row D1_05 (crossbar stream) is killed by the round-robin case of the
 crossbar unit test. D1_21 (AER severity) is killed by ``cfg_func``, which passes on the
