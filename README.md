@@ -80,12 +80,15 @@ contracts, the design review, the ordering model notes and the test plan.
 | `make netlist-test BUILD=small` | the synthesized netlist runs `smoke`, and leaves reset with every control output known (outside CI) |
 | `make model` | Murphi models of the ordering protocol (outside CI, needs rumur) |
 
-The test command of CI is `.ci/run`. It installs its Python packages, starts
-`make coverage` in the background and runs `make lint`, `make elab`,
-`make formal`, both builds' `make test` and `make mutants`, and prints the
-time of each step. The file lists are `rtl/cps_large.f` and
-`rtl/cps_small.f`. The team's tool commands and their versions are kept in
-`tools/` (see the Tools notes there).
+The test command of CI is `.ci/run`. It installs its Python packages and
+then runs four lanes at once:
+`make coverage` of the large build, `make coverage` of the small build,
+`make mutants`, and `make lint`, `make elab`, `make formal` and both builds'
+`make test` one after another. Every step runs even when another has failed.
+Each step writes its log to `build/ci/` and its time and exit status to
+`build/ci-steps.txt`, and a failed step fails the run. The file lists are
+`rtl/cps_large.f` and `rtl/cps_small.f`. The team's tool commands and their
+versions are kept in `tools/` (see the Tools notes there).
 
 ## Checks
 
