@@ -83,9 +83,19 @@ VLT_COMMON := --assert --x-assign unique --x-initial unique --coverage-line --co
 VLT_INPUTS := $(wildcard rtl/*.f rtl/*/*.sv rtl/lint/waivers.vlt dv/tb/* dv/model/*.sv dv/model/*.h) $(MODEL_C)
 VLT_RUN = +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+coverage+file+$(VLT_RESULTS)/$(1).dat
 
-# The test module is a C++ file of about 20 MB that the compiler cannot
-# optimize in reasonable time, so it alone is compiled at -O0, and without
-# the precompiled header, which the compiler refuses at another level.
+# The large build's model is about 230 MB of C++, most of it the design with
+# its coverage counters. Verilator would join the files into as many groups
+# as it has jobs, which left one file of 120 MB to a single compiler for half
+# an hour, so every file is compiled on its own and the compiles run in
+# parallel. The design's files are compiled at -O1, not -Os, which is four
+# times slower on this code (one 1.9 MB file: 17 s at -O1, 76 s at -Os).
+# The test module is one coroutine of 30 MB, because every task call is
+# inlined and Verilator cannot keep apart a task that touches module
+# variables. It alone is compiled at -O0 (150 s), and so without the
+# precompiled header, which the compiler refuses at another level. Clang was
+# tried: twice as fast as GCC on the design, but over three times slower on the
+# test module, which decides when the runs can start.
+VLT_MAKE = $(MAKE) --no-print-directory OPT_FAST=-O1
 VLT_TEST_MODULE_O0 := '--eval=Vtb_top_tb_tests%.o: private OPT_FAST = -O0' \
   '--eval=Vtb_top_tb_tests%.o: private VK_PCH_I_FAST ='
 
@@ -99,9 +109,9 @@ vlt-unit: $(addprefix $(VLT_RESULTS)/vlt.unit.,$(addsuffix .result,$(UNIT_TESTS)
 $(VLT_BIN): $(VLT_INPUTS)
 	@mkdir -p $(VLT_DIR)
 	@echo "VERILATOR $(BUILD) build, log $(VLT_DIR)/build.log"
-	@{ verilator $(VLT_COMMON) --cc --exe --main --timing --vpi -j $(VLT_JOBS) dv/tb/public.vlt --top-module tb_top \
-	  -Mdir $(VLT_DIR)/obj -o tb_top $(SIM_SOURCES) && \
-	  make -C $(VLT_DIR)/obj -f Vtb_top.mk -j $(VLT_JOBS) $(VLT_TEST_MODULE_O0); } > $(VLT_DIR)/build.log 2>&1 \
+	@{ verilator $(VLT_COMMON) --cc --exe --main --timing --vpi -j $(VLT_JOBS) --output-groups 0 dv/tb/public.vlt \
+	  --top-module tb_top -Mdir $(VLT_DIR)/obj -o tb_top $(SIM_SOURCES) && \
+	  $(VLT_MAKE) -C $(VLT_DIR)/obj -f Vtb_top.mk -j $(VLT_JOBS) $(VLT_TEST_MODULE_O0); } > $(VLT_DIR)/build.log 2>&1 \
 	  || { tail -n 40 $(VLT_DIR)/build.log; exit 1; }
 
 $(VLT_RESULTS)/vlt.%.result: $(VLT_BIN)
@@ -117,8 +127,10 @@ VLT_UNIT_RESULTS := $(addprefix $(VLT_RESULTS)/vlt.unit.,$(addsuffix .result,$(U
 
 $(VLT_UNIT_BINS): $(VLT_DIR)/unit.%/tb: $(VLT_INPUTS) $(wildcard dv/unit/*/*)
 	@mkdir -p $(VLT_DIR)/unit.$*
-	@verilator $(VLT_COMMON) --binary --timescale 1ns/1ps $(BUILD_DEFINE) --top-module $(call unit_top,$*) -Mdir $(VLT_DIR)/unit.$* -o tb \
-	  -f $(call unit_list,$*) > $(VLT_DIR)/unit.$*.log 2>&1 || { tail -n 40 $(VLT_DIR)/unit.$*.log; exit 1; }
+	@{ verilator $(VLT_COMMON) --cc --exe --main --timing --output-groups 0 --timescale 1ns/1ps $(BUILD_DEFINE) \
+	  --top-module $(call unit_top,$*) -Mdir $(VLT_DIR)/unit.$* -o tb -f $(call unit_list,$*) && \
+	  $(VLT_MAKE) -C $(VLT_DIR)/unit.$* -f V$(call unit_top,$*).mk; } > $(VLT_DIR)/unit.$*.log 2>&1 \
+	  || { tail -n 40 $(VLT_DIR)/unit.$*.log; exit 1; }
 
 $(VLT_UNIT_RESULTS): $(VLT_RESULTS)/vlt.unit.%.result: $(VLT_DIR)/unit.%/tb
 	@mkdir -p $(VLT_RESULTS)

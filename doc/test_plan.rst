@@ -826,11 +826,14 @@ SEED=n TESTS="smoke random"`` runs chosen top-level tests (all if ``TESTS`` is
 not given), and ``make vlt-unit`` the unit tests. ``VLT_JOBS`` sets the compile
 jobs of the top-level testbench.
 
-The test module is a C++ file of about 20 MB. The compiler had not finished
-it at ``-O1`` after 55 minutes, so that file alone is compiled at ``-O0`` and
-the rest of the model at Verilator's own ``-Os``. The model runs on one
-thread, because ``--threads 2`` built as slowly and ran eight times slower on
-our shared machine.
+Each model is compiled file by file and in parallel. The large build's
+top-level model is about 230 MB of C++, most of it the design with its
+coverage counters, and the design's files are compiled at ``-O1``, which
+takes a quarter of the time of Verilator's own ``-Os``. The test module
+becomes one function of about 30 MB, because Verilator inlines every task
+call, so that file is compiled at ``-O0``. The model runs on one thread,
+because ``--threads 2`` built as slowly and ran eight times slower on our
+shared machine.
 
 Every register and every variable without an initializer starts from a random
 value drawn from ``SEED``, and the test itself is seeded with ``SEED`` too, so
