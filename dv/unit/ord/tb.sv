@@ -299,6 +299,19 @@ module tb;
   always @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < NUM_EGRESS; e++) gnt_valid[e] = 1'b0;
+
+      // STORE SIDE IDLE IN RESET
+      // Driven from the first edge, because the checkers look at these from the
+      // first edge out of reset and Verilator starts them from random values
+      voq.enq_valid     <= '0;
+      voq.deq_valid     <= '0;
+      voq.deq_bcast     <= '0;
+      voq.deq_killed    <= '0;
+      voq.head_valid    <= '{default: '0};
+      voq.tc_head       <= '0;
+      voq.tc_killed     <= '0;
+      voq.bcast_valid   <= '{default: '0};
+      voq.bcast_pending <= '{default: '0};
     end else begin
       bit new_valid[NUM_EGRESS];
       int new_vc   [NUM_EGRESS];
@@ -955,7 +968,9 @@ module tb;
     egress_pool = '{1, 2, LOCAL_PORT};
     set_limits(2, 24);
     repeat (4) @(posedge clk);
-    rst_n = 1'b1;
+    // Released after every process of this edge has run, so that the unit,
+    // its checkers and the stimulus all leave reset at the same edge
+    rst_n <= 1'b1;
 
     // scarce credits, then plentiful ones, then every egress
     random_round(3000);
