@@ -975,7 +975,9 @@ module tb;
     egress_pool = '{1, 2, LOCAL_PORT};
     set_limits(2, 24);
     repeat (4) @(posedge clk);
-    rst_n = 1'b1;
+    // Released after every process of this edge has run, so that the unit,
+    // its checkers and the stimulus all leave reset at the same edge
+    rst_n <= 1'b1;
 
     // scarce credits, then plentiful ones, then every egress
     random_round(3000);
