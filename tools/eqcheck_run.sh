@@ -9,7 +9,7 @@ libraries=$6
 clock=$7
 log=$8
 budget_s=${EQ_BUDGET_S:-3600}
-threads=${EQ_THREADS:-3}
+threads=${EQ_THREADS:-2}
 
 for input in "$reference" "$reference.boxes" "$netlist" "$stages"; do
   if [ ! -e "$folder/$input" ]; then

@@ -48,10 +48,17 @@ gate_tied_lint = dir=$(dir $(5))gate_tied; mkdir -p $$dir; \
     echo "elab: $$(grep -c 'Warning: \[SV-258\]' $(5)) SV-258 warnings shown, all in the enable cone of the receive clock gates (waived)"; \
   fi
 
+# THREADS
+# Synthesis, the flow and the equivalence check share the machine with other
+# jobs, so each takes two threads unless told otherwise.
+SYNTH_THREADS ?= 2
+PNR_CORES ?= 2
+export EQ_THREADS ?= 2
+
 # SYNTHESIS
 # $(call synth_run,TOP,FILELIST,DEFINES,SDC,LIBERTY FILES,DONT USE,OUT,UNIT INSTANCES)
 synth_run = SYNTH_TOP='$(1)' SYNTH_FILES='$(2)' SYNTH_DEFINES='$(3)' SYNTH_SDC='$(4)' \
-  SYNTH_LIBS='$(5)' SYNTH_DONT_USE='$(6)' SYNTH_OUT='$(7)' SYNTH_UNITS='$(8)' SYNTH_THREADS=3 \
+  SYNTH_LIBS='$(5)' SYNTH_DONT_USE='$(6)' SYNTH_OUT='$(7)' SYNTH_UNITS='$(8)' SYNTH_THREADS=$(SYNTH_THREADS) \
   gatesyn --run-record $(7)/run.json tools/synth.tcl > $(7)/log 2>&1 \
   || { echo "gatesyn failed, see $(7)/log"; exit 1; }; \
   tools/synth_summary.py $(7) $(1) $(8) > $(7)/summary.txt; status=$$?; cat $(7)/summary.txt; exit $$status
@@ -59,7 +66,7 @@ synth_run = SYNTH_TOP='$(1)' SYNTH_FILES='$(2)' SYNTH_DEFINES='$(3)' SYNTH_SDC='
 # LAYOUT
 # $(call pnr_run,CONFIG,FOLDER,NETLIST,SDC,TOP): the stock OpenROAD flow scripts on laypnr
 pnr_run = cd $(2) && CPS_NETLIST=$(3) CPS_SDC=$(4) CPS_DESIGN=$(5) $(MAKE) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(1) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=3
+  DESIGN_CONFIG=$(1) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES)
 
 # NETLIST SIMULATION
 # Cell models run without their timing, from unknown values.
