@@ -249,12 +249,16 @@ NETLIST_SOURCES = $(SIM_NETLIST_FLAGS) $(BUILD_DEFINE) rtl/common/cps_pkg.sv $(M
 
 NETLIST_RESULTS := $(OUT)/netlist/results
 
+# The cover points sample the RTL's inner signals, which the flat netlist does
+# not have, so the netlist runs the testbench without them.
+NETLIST_TB := +incdir+dv/tb $(addprefix dv/tb/,$(filter-out tb_cover.sv,$(shell sed -e 's/\#.*//' -e '/^+/d' $(TB_F))))
+
 netlist-test: $(NETLIST_RESULTS)/netlist.smoke.result $(NETLIST_RESULTS)/netlist.reset.result
 	@dv/summary.sh $(NETLIST_RESULTS) $(KNOWN_ISSUES)
 
 $(NETLIST_RESULTS)/netlist.smoke.result: $(SYNTH_OUT)/cps_top.v
 	@mkdir -p $(NETLIST_RESULTS)
-	@$(call sim_run,$(NETLIST_SOURCES) -F $(TB_F) $(MODEL_C),tb_top,$(SEED),+TEST=smoke) > $(OUT)/netlist/smoke.log 2>&1; \
+	@$(call sim_run,$(NETLIST_SOURCES) $(NETLIST_TB) $(MODEL_C),tb_top,$(SEED),+TEST=smoke) > $(OUT)/netlist/smoke.log 2>&1; \
 	  dv/result.sh $$? $@ $(OUT)/netlist/smoke.log; grep -h '^RESULT' $(OUT)/netlist/smoke.log || true
 
 $(NETLIST_RESULTS)/netlist.reset.result: $(SYNTH_OUT)/cps_top.v dv/netlist/tb_netlist_reset.sv
