@@ -23,8 +23,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # FLOORPLAN
 # A unit whose pins need more edge than its cells give gets a lower
 # utilization, so that every pin finds a place (PPL-0024 gives the edge).
+# The large build's wider ports need more edge again, and its bounds come
+# first.
 CPS_PIN_BOUND = cps_ord:14 cps_cfg:7 cps_tas_egress:6 cps_tas:0.35 cps_rx:24 cps_xbar:4.5
-CPS_UTILIZATION = $(patsubst $(DESIGN_NAME):%,%,$(filter $(DESIGN_NAME):%,$(CPS_PIN_BOUND)))
+CPS_PIN_BOUND_LARGE = cps_cfg:4 cps_tas:0.06
+CPS_PIN_BOUNDS = $(if $(findstring /large/,$(CPS_NETLIST)),$(CPS_PIN_BOUND_LARGE)) $(CPS_PIN_BOUND)
+CPS_UTILIZATION = $(firstword $(patsubst $(DESIGN_NAME):%,%,$(filter $(DESIGN_NAME):%,$(CPS_PIN_BOUNDS))))
 export CORE_UTILIZATION = $(if $(CPS_UTILIZATION),$(CPS_UTILIZATION),40)
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2
