@@ -140,7 +140,8 @@ estimate adds wires, a clock tree and port buffers (see `tools/`). OpenSTA
 times the same netlist with ideal clocks. Both builds' figures are from the
 RTL of this tree. The large run was ended by the out-of-memory killer while
 it wrote its later reports, so its figures come from the results report it
-had written before, and OpenSTA was not run on it.
+had written before, and OpenSTA was not run on it. These runs timed the
+ports against the earlier fixed port clock (see Port constraints).
 
 | figure | make target | large | small |
 | --- | --- | --- | --- |
@@ -167,13 +168,27 @@ gate in synthesis and a latch with an AND gate in simulation and lint.
 
 ### Port constraints
 
-Every port has a maximum and a minimum delay in `syn/cps_top.sdc`, against a
-virtual clock `port_clk` of the core period. The link layers, the safety
-island and the gPTP counter hang off the chip's clock tree as the switch
-does, so `port_clk` carries a source latency of 200 ps, the latest leaf of
-our own tree (the tree of `cps_tx` in the small build reaches its leaves
-after 132 to 197 ps). Hold repair of the flow covers what is left at each
-corner, with a margin of 20 ps (`HOLD_SLACK_MARGIN`).
+Every port has a maximum and a minimum delay in `syn/cps_top.sdc`, counted
+from the core clock's arrival at one of our own registers (the first by
+name). The link layers, the safety island and the gPTP counter hang off the
+chip's clock tree as the switch does, so their registers see the edge when
+ours do, at the fast corner as at the slow one, and the core clock's
+uncertainty of 50 ps covers the skew between the two leaves. With ideal
+clocks, as in synthesis, the reference is the clock itself.
+
+The ports were timed before against a virtual clock with a fixed source
+latency of 200 ps, the latest leaf at the slow corner. At the fast corner
+the leaves are reached after about 100 ps (98 ps for the reference leaf of
+an earlier `cps_rx` layout against 183 ps at the slow corner, timed by
+hand), so the neighbour's edge came about 100 ps late there and outputs
+missed hold: `cps_ord` by 30.1 ps and `cps_cfg` by 8.9 ps on the older RTL
+(`make pnr`). Timed by hand with the old SDC, the routed `cps_ord` of this
+tree misses by 16.8 ps at its `cand.desc` outputs, where `make pnr` with the
+current SDC gives +16.9 ps.
+
+Hold repair of the flow covers what is left at each corner, with a margin of
+20 ps (`HOLD_SLACK_MARGIN`), because it times global-route estimates and the
+sign-off figures come from the extracted routes.
 
 | ports | maximum delay | minimum delay | reason |
 | --- | --- | --- | --- |
@@ -182,43 +197,76 @@ corner, with a margin of 20 ps (`HOLD_SLACK_MARGIN`).
 
 ### Layout
 
-Both builds are far past the 40,000 cells up to which a block is laid out
-whole, and the whole small build did not get through global placement in
-13 minutes here, so `make pnr` takes every unit in turn through
-`make synth`, `make pnr` and `make equivalence` with `UNIT` set, from the same
-file list, `syn/config.mk` and SDC, in `build/<build>/units/<unit>`. A
-unit's ports take the budgets of the top's ports, and a per-port unit is
-built for port 0. `syn/pnr_check.py` reads the flow's reports and exits with
-2 if a report or a section of one is missing or cannot be read, and with 1
-on negative setup or hold slack at either corner, a router DRC violation or
-an unrouted net.
+Both builds are far past what the flow takes whole here (the whole small
+build did not get through global placement in 13 minutes), so `make pnr`
+takes every unit in turn through `make synth`, `make pnr` and
+`make equivalence` with `UNIT` set, from the same file list, `syn/config.mk`
+and SDC, in `build/<build>/units/<unit>`. A unit's ports take the budgets
+of the top's ports, and a per-port unit is built for port 0.
+`syn/pnr_check.py` reads the flow's reports and exits with 2 if a report or
+a section of one is missing or cannot be read, and with 1 on negative setup
+or hold slack at either corner, a router DRC violation or an unrouted net.
 
-The unit layouts below are of the RTL before the scheduler,
-crossbar, cell bookkeeping and VC1 changes. They have not been run on the
-RTL of this tree.
+The unit layouts below are of the RTL at commit 20b5e2f, with the port
+constraints above, each from `make synth`, `make pnr` and `make equivalence`
+with `UNIT` set, one unit at a time on two threads. The layout check and
+the figures are those of `make pnr` (`syn/pnr_check.py`) after the routes
+are extracted, at the slow (WC) and fast (BC) corners, and the equivalence
+column is the verdict of `make equivalence` on the routed netlist. Cells
+count the standard cells without fillers and taps, hold buffers included.
+`cps_buf` and `cps_xbar` were laid out whole, at 91,831 and 36,875 cells
+after synthesis.
 
 | build | unit | layout check | WC setup / hold WNS (ps) | BC setup / hold WNS (ps) | DRC | unrouted | cells (layout) | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| small | `cps_cfg` | hold -8.9 ps at BC | 101.2 / 49.6 | 214.6 / -8.9 | 0 | 0 | 40,140 | equivalent |
-| small | `cps_ord` | hold -30.1 ps at BC | 252.9 / 46.1 | 585.4 / -30.1 | 0 | 0 | 36,253 | equivalent |
-| small | `cps_pm` | pass | 9.4 / 38.6 | 169.8 / 13.7 | 0 | 0 | 7,148 | equivalent |
-| small | `cps_rst` | pass | 763.9 / 57.3 | 846.0 / 18.1 | 0 | 0 | 256 | equivalent |
-| small | `cps_rx` | pass | 23.5 / 39.0 | 179.9 / 9.8 | 0 | 0 | 13,319 | equivalent |
-| small | `cps_tas` | pass | 165.4 / 61.1 | 534.7 / 17.2 | 0 | 0 | 2,784 | equivalent |
-| small | `cps_tas_common` | pass | 331.2 / 45.2 | 618.8 / 13.3 | 0 | 0 | 7,931 | equivalent |
-| small | `cps_tas_egress` | setup -623.1 ps at WC | -623.1 / 64.0 | -9.5 / 3.5 | 0 | 0 | 50,339 | equivalent |
-| small | `cps_tx` | pass | 166.1 / 66.9 | 241.9 / 7.8 | 0 | 0 | 18,658 | equivalent |
-| large | `cps_pm` | pass | 20.6 / 41.5 | 179.7 / 14.6 | 0 | 0 | 12,930 | equivalent |
-| large | `cps_rst` | pass | 753.0 / 66.3 | 830.3 / 3.3 | 0 | 0 | 505 | equivalent |
-| large | `cps_rx` | pass | 39.5 / 36.8 | 186.4 / 0.8 | 0 | 0 | 20,674 | equivalent |
-| large | `cps_tas_common` | pass | 228.1 / 55.0 | 569.1 / 8.6 | 0 | 0 | 19,406 | equivalent |
-| large | `cps_tx` | pass | 178.7 / 42.8 | 253.7 / 7.8 | 0 | 0 | 23,116 | equivalent |
+| small | `cps_buf` | setup -314.3 ps at WC | -314.3 / 45.3 | 2.1 / 3.1 | 0 | 0 | 130,361 | equivalent |
+| small | `cps_cfg` | pass | 28.6 / 57.2 | 175.0 / 11.6 | 0 | 0 | 39,359 | equivalent |
+| small | `cps_ord` | setup -194.2 ps at WC | -194.2 / 28.8 | 430.2 / 16.9 | 0 | 0 | 50,457 | equivalent |
+| small | `cps_pm` | pass | 22.7 / 40.7 | 191.8 / 16.4 | 0 | 0 | 7,288 | equivalent |
+| small | `cps_rst` | pass | 112.6 / 58.0 | 223.0 / 20.0 | 0 | 0 | 204 | equivalent |
+| small | `cps_rx` | pass | 22.2 / 57.9 | 188.4 / 17.3 | 0 | 0 | 11,399 | equivalent |
+| small | `cps_tas` | pass | 52.0 / 50.3 | 571.8 / 20.0 | 0 | 0 | 2,883 | equivalent |
+| small | `cps_tas_common` | setup -218.0 ps at WC | -218.0 / 47.4 | 54.6 / 19.3 | 0 | 0 | 8,050 | equivalent |
+| small | `cps_tas_egress` | setup -227.7 ps at WC | -227.7 / 27.2 | 45.7 / 2.5 | 0 | 0 | 50,357 | equivalent |
+| small | `cps_tx` | pass | 72.6 / 42.6 | 221.9 / 16.1 | 0 | 0 | 16,997 | equivalent |
+| small | `cps_xbar` | setup -122.6 ps at WC | -122.6 / 43.8 | 97.3 / 15.3 | 0 | 0 | 58,491 | equivalent |
+| large | `cps_pm` | pass | 51.9 / 41.8 | 187.4 / 17.2 | 0 | 0 | 13,378 | equivalent |
+| large | `cps_rst` | pass | 91.5 / 43.3 | 214.5 / 20.0 | 0 | 0 | 398 | equivalent |
+| large | `cps_rx` | pass | 42.0 / 42.7 | 206.0 / 12.3 | 0 | 0 | 18,862 | equivalent |
+| large | `cps_tas` | pass | 20.3 / 29.2 | 543.2 / 14.1 | 0 | 0 | 7,602 | equivalent |
+| large | `cps_tas_common` | setup -390.7 ps at WC, setup -31.7 ps at BC | -390.7 / 53.4 | -31.7 / 17.4 | 0 | 0 | 21,676 | equivalent |
+| large | `cps_tx` | pass | 69.4 / 42.3 | 228.4 / 18.8 | 0 | 0 | 21,033 | equivalent |
 
-`cps_buf` and `cps_xbar` (both builds) and `cps_ord`, `cps_cfg`,
-`cps_tas_egress` and `cps_tas` of the large build have not been laid out.
-`make netlist-test BUILD=small` on the synthesized netlist of the same older
-RTL passed `smoke`. The whole small netlist ran out of memory in the
-equivalence checker after 40 minutes.
+Every unit in the table meets hold at both corners, `cps_ord` and `cps_cfg` included, has
+no router DRC violation or unrouted net, and is proved equal to its RTL.
+Setup is missed at the slow corner in five units of the small build. In
+`cps_buf` and `cps_ord` the miss is the path that sets the slack of the
+whole build, cut at the unit boundary: from the ingress store's entry status
+to the VOQ dequeue outputs (`voq.deq_entry`, -314.3 ps), and from the VOQ's
+TC descriptors (`voq.tc_desc`) into the VC1 ordering unit's registered offer
+(`u_vc1.desc_q`, -194.2 ps). The other three cross the unit from an input to
+an output in one cycle: `adm.refuse` of `cps_tas_egress` after the
+candidates' descriptors, `stream_busy` of `cps_tas_common` after the grants
+and `egr[].acc_valid` of `cps_xbar` after the grants. The large
+`cps_tas_common` misses on the same `stream_busy` outputs at both corners.
+With 750 ps for the neighbour on each side, such a path keeps 325 ps of the
+period in a unit's layout. At the top it runs between registers of other
+units instead.
+
+The large build's `cps_buf`, `cps_cfg`, `cps_ord`, `cps_tas_egress` and `cps_xbar` were
+not laid out on this RTL for lack of time: the small ones took 8 to 15
+minutes of layout each, and the large ones have twice the ports. The large
+`cps_cfg` and `cps_tas` need a lower utilization than the small ones to give
+their pins room (`syn/config.mk`).
+
+`make netlist-test BUILD=small` on a fresh `make synth BUILD=small` netlist
+of the same RTL (725,795 cells, synthesized with the earlier port clock)
+passed `smoke` and `reset`, in which every control output is known in each
+of the 64 cycles after a reset from unknown register and memory contents.
+The netlist runs the testbench without its cover points, which sample inner
+RTL signals that a flat netlist does not have. The whole small netlist ran out of memory in
+the equivalence checker after 40 minutes on the older RTL and was not tried
+again.
 
 ## Known issues
 
@@ -245,15 +293,14 @@ fail `make test`. The list below also holds what is not built or not run.
   the receive units (`cps_rx`) are behind clock gates. The buffer,
   ordering, crossbar and egress registers load only with valid data but stay
   on the free clock.
-- Layout: only units are laid out, and only on the RTL before the changes of this tree
-  (see Synthesis and layout). `cps_ord` misses hold at the fast corner by
-  30.1 ps and `cps_cfg` by 8.9 ps at outputs, and `cps_tas_egress` misses
-  setup by 623.1 ps at the slow corner. `cps_buf` and `cps_xbar` have not
-  been laid out in either build. The routed units are proved equal to their
-  RTL; the whole small netlist ran out of memory in the equivalence
-  checker. The netlist test has not been run since the egress beat flags
-  were qualified by their valid, which makes every control output known
-  after a reset from unknown values in the RTL.
+- Layout: only units are laid out (see Synthesis and layout). Every laid-out
+  unit meets hold at both corners and is proved equal to its RTL. In the
+  small build `cps_buf`, `cps_ord`, `cps_tas_egress`, `cps_tas_common` and
+  `cps_xbar` miss setup at the slow corner by 122.6 to 314.3 ps, and the
+  large `cps_tas_common` misses at both corners. Of the large build,
+  `cps_buf`, `cps_ord`, `cps_tas_egress` and `cps_xbar` have not been laid
+  out on this RTL. The whole small netlist ran out of memory in the
+  equivalence checker.
 - Area: the cell bookkeeping is rebuilt as free bitmaps with one write port
   for the links and no reset value per slot, which took the small build from
   655,740 to 620,768 cells on its own. The VC1 queues and ordering per TC
