@@ -230,6 +230,7 @@ after synthesis.
 | small | `cps_tas_egress` | setup -227.7 ps at WC | -227.7 / 27.2 | 45.7 / 2.5 | 0 | 0 | 50,357 | equivalent |
 | small | `cps_tx` | pass | 72.6 / 42.6 | 221.9 / 16.1 | 0 | 0 | 16,997 | equivalent |
 | small | `cps_xbar` | setup -122.6 ps at WC | -122.6 / 43.8 | 97.3 / 15.3 | 0 | 0 | 58,491 | equivalent |
+| large | `cps_cfg` | pass | 20.2 / 27.2 | 167.4 / 12.2 | 0 | 0 | 64,838 | equivalent |
 | large | `cps_pm` | pass | 51.9 / 41.8 | 187.4 / 17.2 | 0 | 0 | 13,378 | equivalent |
 | large | `cps_rst` | pass | 91.5 / 43.3 | 214.5 / 20.0 | 0 | 0 | 398 | equivalent |
 | large | `cps_rx` | pass | 42.0 / 42.7 | 206.0 / 12.3 | 0 | 0 | 18,862 | equivalent |
@@ -253,7 +254,7 @@ With 750 ps for the neighbour on each side, such a path keeps 325 ps of the
 period in a unit's layout. At the top it runs between registers of other
 units instead.
 
-The large build's `cps_buf`, `cps_cfg`, `cps_ord`, `cps_tas_egress` and `cps_xbar` were
+The large build's `cps_buf`, `cps_ord`, `cps_tas_egress` and `cps_xbar` were
 not laid out on this RTL for lack of time: the small ones took 8 to 15
 minutes of layout each, and the large ones have twice the ports. The large
 `cps_cfg` and `cps_tas` need a lower utilization than the small ones to give
