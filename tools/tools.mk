@@ -48,6 +48,13 @@ gate_tied_lint = dir=$(dir $(5))gate_tied; mkdir -p $$dir; \
     echo "elab: $$(grep -c 'Warning: \[SV-258\]' $(5)) SV-258 warnings shown, all in the enable cone of the receive clock gates (waived)"; \
   fi
 
+# THREADS
+# Synthesis, the flow and the equivalence check share the machine with other
+# jobs, so each takes two threads unless told otherwise.
+SYNTH_THREADS ?= 2
+PNR_CORES ?= 2
+export EQ_THREADS ?= 2
+
 # SYNTHESIS
 # Threads of one run, two by default because the machine is shared
 SYNTH_THREADS ?= 2
@@ -62,7 +69,7 @@ synth_run = SYNTH_TOP='$(1)' SYNTH_FILES='$(2)' SYNTH_DEFINES='$(3)' SYNTH_SDC='
 # LAYOUT
 # $(call pnr_run,CONFIG,FOLDER,NETLIST,SDC,TOP): the stock OpenROAD flow scripts on laypnr
 pnr_run = cd $(2) && CPS_NETLIST=$(3) CPS_SDC=$(4) CPS_DESIGN=$(5) $(MAKE) -f $(FLOW_HOME)/Makefile \
-  DESIGN_CONFIG=$(1) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=3
+  DESIGN_CONFIG=$(1) OPENROAD_EXE=$(shell command -v laypnr) NUM_CORES=$(PNR_CORES)
 
 # NETLIST SIMULATION
 # Cell models run without their timing, from unknown values.
