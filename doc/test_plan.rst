@@ -1090,11 +1090,11 @@ waived, and ``make mutants`` refuses a third.
 The scheduler and crossbar rewrites removed the lines of D1_13, D1_20 and
 D1_28, and the VC1 queues per TC removed that of D1_12, so those rows left
 the table. The third draw (``D3_01`` to ``D3_04``, two in control logic)
-brought it back to 30 rows. ``make mutants`` on this tree kills 24 rows
-(D3_02 by ``flush_stall`` and D3_04 by ``sched_tc_guard``, which the unit
-tests drawn for them do not catch), and every killed row is in CI. Six
-survive. Two are waived, three are proved equivalent, and D3_01 has no test
-yet:
+brought it back to 30 rows. ``make mutants`` on this tree kills 25 rows
+(D3_02 by ``flush_stall``, D3_04 by ``sched_tc_guard`` and D3_01 by
+``sched_guard_stored``, which the tests drawn for them do not catch), and
+every killed row is in CI. Five survive. Two are waived and three are
+proved equivalent:
 
 ====== ================== ====================================================
 row    outcome            reason
@@ -1115,7 +1115,6 @@ D1_08  waived             the line only changes an elaboration check that
                           both builds pass either way
 D1_30  waived             a reset value of the routing copy that no request
                           can read
-D3_01  survives           see below
 ====== ================== ====================================================
 
 The D1_09 miter had fallen behind the receive unit. It did not drive the
@@ -1169,8 +1168,8 @@ accept inside the 20 to 40 ns. The unchanged tree passes in both builds
 (G about 37 ns after the slot's end small and 7 ns large, H one cycle
 later). With D3_01 applied to a copy and the row run against this test, H
 starts 2 ns after the slot's end and G 9 to 43 ns, so every round after
-the first fails in both builds. The mutant table still runs the row against
-``random``.
+the first fails in both builds. The mutant table runs the row against
+this test.
 
 The order of G and H rests on the specification's rule that unnamed VC1
 TLPs go before VC0 in shared time. The specification does not say whether

@@ -478,14 +478,15 @@ fail `make test`. The list below also holds what is not built or not run.
   listed as a known issue.
 - Mutants: the table has 30 rows after the third draw (rows whose lines the
   rewrites removed left it, and four were drawn in their place). `make
-  mutants` on this tree kills 24, and every killed row is in CI. Six
+  mutants` on this tree kills 25, and every killed row is in CI. Five
   survive. D1_08 and D1_30 are waived (reasons in `dv/mutants/waivers.tsv`),
   and D1_09, D1_27 and D2_03 are proved equivalent (`dv/mutants/prove.py`).
   The `cps_rx` miter of D1_09 had fallen behind the unit's new SERR#
   registers and now closes, and D1_27 is decided by a PDR proof on the
   mutant that no slot's release flag is read before it is written. D3_01
   changes only when a TLP is granted, never whether the schedule holds,
-  and no test kills it yet. The test plan gives a case that does. D1_05
+  and the top-level test `sched_guard_stored`, written for it, kills it in
+  both builds (only this row was run again). D1_05
   and D1_19 were drawn in the crossbar stream's own pick functions, which
   the shared arbiter `cps_rr_arbiter` has replaced, so they now change the
   matching constants of the arbiter, and `unit.xbar` kills both.
