@@ -96,7 +96,7 @@ VLT_RUN = +verilator+seed+$(SEED) +verilator+rand+reset+2 +verilator+coverage+fi
 # tried: twice as fast as GCC on the design, but over three times slower on the
 # test module, which decides when the runs can start.
 VLT_MAKE = $(MAKE) --no-print-directory OPT_FAST=-O1
-VLT_TEST_MODULE_O0 := '--eval=Vtb_top_tb_tests%.o: private OPT_FAST = -O0' \
+VLT_TEST_MODULE_O0 := '--eval=Vtb_top_tb_tests%.o: private override OPT_FAST = -O0' \
   '--eval=Vtb_top_tb_tests%.o: private VK_PCH_I_FAST ='
 
 vlt-build: $(VLT_BIN)
