@@ -891,7 +891,7 @@ These runs differ from the simulator's in the following:
 - The macro models' unknown read data after a write becomes a random value,
   so an access that reads it is caught only by the scoreboards.
 - Verilator accepts the sequence operators ``or``, ``within`` and ``[->n]``
-  without checking them. No checker uses them today.
+  without checking them. No checker uses them.
 - Verilator ignores the scope of ``$assertoff``, so while ``par_ram`` holds a
   corrupted word in an ingress store, every assertion of the design is off,
   not only those of that port's buffer.
@@ -909,7 +909,7 @@ target is 90 % of the line points and 90 % of the branch points in each
 build.
 
 The points of the files in ``dv/coverage/exclusions.tsv`` are left out, each
-with its reason there. Today these are the checkers and their bind files, the
+with its reason there. These are the checkers and their bind files, the
 simulation models of the SRAM and register-file macros and the behavioural
 model of the clock gate. No line of the synthesized RTL is excluded.
 
