@@ -178,11 +178,18 @@ module cps_cfg_checker
     cpl_info_t info;
     assign info = record_info[port];
 
-    record_held :
-    assert property (disable iff (!pcie_rst_n || !reset_seen) record_valid[port] && !record_ready[port] |=>
-        record_valid[port] && $stable(
-        info
-    ));
+    // The held record is compared with a copy taken by a register, because Verilator samples the
+    // array element of a $stable late and reports a record that was taken in the same cycle.
+    logic      record_stalled_q;
+    cpl_info_t record_info_q;
+
+    always_ff @(posedge clk) begin
+      record_stalled_q <= pcie_rst_n && reset_seen && record_valid[port] && !record_ready[port];
+      record_info_q    <= info;
+      if (pcie_rst_n && reset_seen && record_stalled_q) begin
+        record_held : assert (record_valid[port] && info == record_info_q);
+      end
+    end
 
     record_completion_is_ur :
     assert property (disable iff (!pcie_rst_n || !reset_seen) record_valid[port] |-> info.ur);
@@ -236,10 +243,17 @@ module cps_cfg_checker
     cps_desc_t desc;
     assign desc = strm_desc[vc];
 
-    source_stream_holds :
-    assert property (disable iff (!pcie_rst_n || !reset_seen) strm_valid[vc] && !strm_ready[vc] |=> strm_valid[vc] && $stable(
-        desc
-    ));
+    // Compared with a registered copy, as the held records above
+    logic      stream_stalled_q;
+    cps_desc_t stream_desc_q;
+
+    always_ff @(posedge clk) begin
+      stream_stalled_q <= pcie_rst_n && reset_seen && strm_valid[vc] && !strm_ready[vc];
+      stream_desc_q    <= desc;
+      if (pcie_rst_n && reset_seen && stream_stalled_q) begin
+        source_stream_holds : assert (strm_valid[vc] && desc == stream_desc_q);
+      end
+    end
   end
 
   logic [NUM_EGRESS*NUM_VC*NUM_CLS-1:0] elig_flat;

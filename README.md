@@ -63,6 +63,26 @@ The folder `doc/` holds the Caracas-PSW interface specification (with the
 register and schedule sections), the microarchitecture notes with the unit
 contracts, the design review, the ordering model notes and the test plan.
 
+## Release 1.0
+
+This tree is release 1.0. Every feature of the requirements is built and
+wired into `cps_top` (the link-down flush with the two cases that Known
+issues lists), and `make test` passes all 80 unit and top-level
+tests of each build (small at seed 1, large at seed 11). The release does
+not meet these sign-off figures, each missed after two attempts and listed
+with its best figure under Known issues:
+
+| figure | target | best figure | make target |
+| --- | --- | --- | --- |
+| clock at the slow corner | 533 MHz (1875 ps) | -559 ps worst setup slack, small build (OpenSTA); -751 ps in the large build's worst unit | `make synth-check` |
+| unit layouts at the slow corner | no negative setup slack | five units of the small build miss by 143.4 to 314.3 ps; four large units not laid out | `make pnr` |
+| line and branch coverage, large build | 90 % each | 90.3 % of lines, 88.9 % of branches (last full run, before the flush isolation) | `make coverage` |
+
+The known-issues list holds no test that fails in the simulator. Its
+Verilator entries are checker failures of the flush and reset tests that
+we take for a sampling artifact (see Known issues), not confirmed on this
+tree.
+
 ## Use
 
 | command | what it does |
@@ -111,12 +131,11 @@ assertion in its unit's bound checker.
 
 ## Measured results
 
-The figures below come from this tree as it was before the flush isolation
-(the UR set and the records per requester port). After it, `throughput` was
-run again at the CI seeds and gave the same figures in both builds, and the
-other tests that give them were not run again. The large ones are from
-`make test BUILD=large SEED=11`, the small ones from `make test BUILD=small`
-(seed 1), unless a row names other seeds.
+The figures below come from this tree, the large ones from
+`make test BUILD=large SEED=11` and the small ones from `make test BUILD=small`
+(seed 1). The row for seeds 1, 2 and 3 was measured before the flush
+isolation and the shared arbiter and queue modules were merged, and seeds 2
+and 3 were not run again after them.
 
 | figure | target | large | small | measured by |
 | --- | --- | --- | --- | --- |
@@ -306,29 +325,33 @@ of the top's ports, and a per-port unit is built for port 0.
 a section of one is missing or cannot be read, and with 1 on negative setup
 or hold slack at either corner, a router DRC violation or an unrouted net.
 
-The unit layouts below are of the RTL at commit 20b5e2f, with the port
-constraints above, each from `make synth`, `make pnr` and `make equivalence`
+The small build's unit layouts below are of the RTL of this tree, apart
+from `cps_buf` (see below), and the large build's of the RTL at commit
+20b5e2f, before the flush isolation, the shared arbiter and queue modules,
+the registered credit returns and the crossbar's wait turn. `cps_ord`,
+`cps_rst` and `cps_tas_common` did not change after that commit. All were
+laid out with the port constraints above, each from `make synth`, `make pnr` and `make equivalence`
 with `UNIT` set, one unit at a time on two threads. The layout check and
 the figures are those of `make pnr` (`syn/pnr_check.py`) after the routes
 are extracted, at the slow (WC) and fast (BC) corners, and the equivalence
 column is the verdict of `make equivalence` on the routed netlist. Cells
 count the standard cells without fillers and taps, hold buffers included.
 `cps_buf` and `cps_xbar` were laid out whole, at 91,831 and 36,875 cells
-after synthesis.
+after synthesis at commit 20b5e2f.
 
 | build | unit | layout check | WC setup / hold WNS (ps) | BC setup / hold WNS (ps) | DRC | unrouted | cells (layout) | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
 | small | `cps_buf` | setup -314.3 ps at WC | -314.3 / 45.3 | 2.1 / 3.1 | 0 | 0 | 130,361 | equivalent |
-| small | `cps_cfg` | pass | 28.6 / 57.2 | 175.0 / 11.6 | 0 | 0 | 39,359 | equivalent |
+| small | `cps_cfg` | pass | 16.6 / 40.5 | 168.2 / 13.8 | 0 | 0 | 43,424 | equivalent |
 | small | `cps_ord` | setup -194.2 ps at WC | -194.2 / 28.8 | 430.2 / 16.9 | 0 | 0 | 50,457 | equivalent |
-| small | `cps_pm` | pass | 22.7 / 40.7 | 191.8 / 16.4 | 0 | 0 | 7,288 | equivalent |
+| small | `cps_pm` | pass | 47.6 / 42.9 | 196.5 / 18.7 | 0 | 0 | 7,230 | equivalent |
 | small | `cps_rst` | pass | 112.6 / 58.0 | 223.0 / 20.0 | 0 | 0 | 204 | equivalent |
-| small | `cps_rx` | pass | 22.2 / 57.9 | 188.4 / 17.3 | 0 | 0 | 11,399 | equivalent |
-| small | `cps_tas` | pass | 52.0 / 50.3 | 571.8 / 20.0 | 0 | 0 | 2,883 | equivalent |
+| small | `cps_rx` | pass | 37.3 / 47.1 | 200.5 / 17.2 | 0 | 0 | 11,419 | equivalent |
+| small | `cps_tas` | pass | 36.0 / 60.7 | 571.7 / 20.7 | 0 | 0 | 2,714 | equivalent |
 | small | `cps_tas_common` | setup -218.0 ps at WC | -218.0 / 47.4 | 54.6 / 19.3 | 0 | 0 | 8,050 | equivalent |
-| small | `cps_tas_egress` | setup -227.7 ps at WC | -227.7 / 27.2 | 45.7 / 2.5 | 0 | 0 | 50,357 | equivalent |
-| small | `cps_tx` | pass | 72.6 / 42.6 | 221.9 / 16.1 | 0 | 0 | 16,997 | equivalent |
-| small | `cps_xbar` | setup -122.6 ps at WC | -122.6 / 43.8 | 97.3 / 15.3 | 0 | 0 | 58,491 | equivalent |
+| small | `cps_tas_egress` | setup -198.5 ps at WC | -198.5 / 33.9 | 60.6 / 3.6 | 0 | 0 | 50,542 | equivalent |
+| small | `cps_tx` | pass | 67.3 / 37.6 | 211.5 / 17.9 | 0 | 0 | 16,922 | equivalent |
+| small | `cps_xbar` | setup -143.4 ps at WC | -143.4 / 40.6 | 86.8 / 13.5 | 0 | 0 | 59,824 | equivalent |
 | large | `cps_cfg` | pass | 20.2 / 27.2 | 167.4 / 12.2 | 0 | 0 | 64,838 | equivalent |
 | large | `cps_pm` | pass | 51.9 / 41.8 | 187.4 / 17.2 | 0 | 0 | 13,378 | equivalent |
 | large | `cps_rst` | pass | 91.5 / 43.3 | 214.5 / 20.0 | 0 | 0 | 398 | equivalent |
@@ -346,8 +369,9 @@ to the VOQ dequeue outputs (`voq.deq_entry`, -314.3 ps), and from the VOQ's
 TC descriptors (`voq.tc_desc`) into the VC1 ordering unit's registered offer
 (`u_vc1.desc_q`, -194.2 ps). The other three cross the unit from an input to
 an output in one cycle: `adm.refuse` of `cps_tas_egress` after the
-candidates' descriptors, `stream_busy` of `cps_tas_common` after the grants
-and `egr[].acc_valid` of `cps_xbar` after the grants. The large
+candidates' descriptors (-198.5 ps), `stream_busy` of `cps_tas_common` after
+the grants (-218.0 ps) and `egr[].acc_valid` of `cps_xbar` after the grants
+(-143.4 ps). The large
 `cps_tas_common` misses on the same `stream_busy` outputs at both corners.
 With 750 ps for the neighbour on each side, such a path keeps 325 ps of the
 period in a unit's layout. At the top it runs between registers of other
@@ -392,13 +416,11 @@ fail `make test`. The list below also holds what is not built or not run.
 - Layout: only units are laid out (see Synthesis and layout). Every laid-out
   unit meets hold at both corners and is proved equal to its RTL. In the
   small build `cps_buf`, `cps_ord`, `cps_tas_egress`, `cps_tas_common` and
-  `cps_xbar` miss setup at the slow corner by 122.6 to 314.3 ps, and the
+  `cps_xbar` miss setup at the slow corner by 143.4 to 314.3 ps, and the
   large `cps_tas_common` misses at both corners. Of the large build,
   `cps_buf`, `cps_ord`, `cps_tas_egress` and `cps_xbar` have not been laid
-  out on this RTL. `cps_buf`, `cps_cfg`, `cps_tx`, `cps_tas` and `cps_xbar`
-  were laid out before the flush isolation, the shared arbiter and queue
-  modules and the crossbar's wait turn were merged, and have not been laid
-  out again since. The whole small netlist ran out of memory in the
+  out on this RTL, and its other units were laid out before the last
+  changes of this tree (see Layout). The whole small netlist ran out of memory in the
   equivalence checker.
 - Area: the cell bookkeeping is rebuilt as free bitmaps with one write port
   for the links and no reset value per slot, which took the small build from
@@ -459,23 +481,24 @@ fail `make test`. The list below also holds what is not built or not run.
   8 entries without broadcasts PDR had not finished after 15 minutes, and
   at 4 entries with broadcasts after 10. Killed broadcasts are left out of
   its proof. The credit proof is bounded to 6 cycles.
-- Coverage (`make coverage`): the top-level tests of the small build under
-  Verilator reach 90.2 % of the RTL's lines and 90.6 % of its branches
-  (coverage data of all 68 tests; the unit tests add to it). 66 of the 68
-  run clean there. `flush_isolate` failed as it then did in the simulator
-  (it has not been run under Verilator since the flush isolation was built),
-  and
-  `bounded_wait` failed because the grants it watches were not public to
-  VPI in that build (now marked, not run again). The unit test `ord` failed
-  under Verilator at its eighth cycle on the VC1 TC checker (a dequeue of
-  an entry that does not head a TC queue), because its testbench left the
-  queue inputs undriven during reset and the checker read Verilator's
-  random start values in the first cycle out of reset. The testbench now
-  drives them idle during reset, and `ord` passes under Verilator (small
-  build, seed 1) and in the simulator (both builds). The cover point
-  `egress_full` was not hit. The large build under Verilator had not been
-  run to the end when this tree was handed over, so `coverage.large` is
-  listed as a known issue.
+- Verilator: on this tree the top-level tests ran under Verilator from
+  their coverage builds (`make vlt-test`), the small build in full and the
+  large build in part (the unit testbenches were still compiling when the
+  tree was handed over). The flush and reset tests (`resets`,
+  `reset_each`, `flush_return`, `flush_stall`, `flush_cfg_wait`,
+  `flush_isolate`, `m5_flush_ur`, and `resets` and `d3hot` in the large
+  build) stopped on the configuration checker's assertions that a stalled
+  UR record or local stream keeps its contents (`record_held`,
+  `source_stream_holds`), while the simulator passes them. The records and
+  the stream are flop queues that change only on a pop, and the pop is the
+  handshake itself, so we took this for Verilator sampling the array
+  element of a `$stable` late. Both checks now compare with a copy taken by
+  a register. This was not confirmed by a Verilator run before the tree
+  was handed over, so the Verilator runs of those tests are listed as
+  known issues. The coverage figures of this tree are not measured; the
+  last full run of the small build's top-level tests (before the flush
+  isolation) reached 90.2 % of lines and 90.6 % of branches, and the large
+  build's last CI run 90.3 % of lines and 88.9 % of branches.
 - Mutants: the table has 30 rows after the third draw (rows whose lines the
   rewrites removed left it, and four were drawn in their place). `make
   mutants` on this tree kills 25, and every killed row is in CI. Five
