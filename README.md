@@ -75,7 +75,7 @@ with its best figure under Known issues:
 | figure | target | best figure | make target |
 | --- | --- | --- | --- |
 | clock at the slow corner | 533 MHz (1875 ps) | -559 ps worst setup slack, small build (OpenSTA); -751 ps in the large build's worst unit | `make synth-check` |
-| unit layouts at the slow corner | no negative setup slack | five units of the small build miss by 143.4 to 314.3 ps; four large units not laid out | `make pnr` |
+| unit layouts at the slow corner | no negative setup slack | five units of the small build miss by 143.4 to 244.3 ps; four large units not laid out | `make pnr` |
 | line and branch coverage, large build | 90 % each | 90.3 % of lines, 88.9 % of branches (last full run, before the flush isolation) | `make coverage` |
 
 The known-issues list holds no test that fails in the simulator. Its
@@ -325,8 +325,8 @@ of the top's ports, and a per-port unit is built for port 0.
 a section of one is missing or cannot be read, and with 1 on negative setup
 or hold slack at either corner, a router DRC violation or an unrouted net.
 
-The small build's unit layouts below are of the RTL of this tree, apart
-from `cps_buf` (see below), and the large build's of the RTL at commit
+The small build's unit layouts below are of the RTL of this tree, and the
+large build's of the RTL at commit
 20b5e2f, before the flush isolation, the shared arbiter and queue modules,
 the registered credit returns and the crossbar's wait turn. `cps_ord`,
 `cps_rst` and `cps_tas_common` did not change after that commit. All were
@@ -336,12 +336,12 @@ the figures are those of `make pnr` (`syn/pnr_check.py`) after the routes
 are extracted, at the slow (WC) and fast (BC) corners, and the equivalence
 column is the verdict of `make equivalence` on the routed netlist. Cells
 count the standard cells without fillers and taps, hold buffers included.
-`cps_buf` and `cps_xbar` were laid out whole, at 91,831 and 36,875 cells
-after synthesis at commit 20b5e2f.
+`cps_buf` and `cps_xbar` were laid out whole (`cps_buf` at 93,441 cells
+after synthesis, with the UR set).
 
 | build | unit | layout check | WC setup / hold WNS (ps) | BC setup / hold WNS (ps) | DRC | unrouted | cells (layout) | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| small | `cps_buf` | setup -314.3 ps at WC | -314.3 / 45.3 | 2.1 / 3.1 | 0 | 0 | 130,361 | equivalent |
+| small | `cps_buf` | setup -244.3 ps at WC | -244.3 / 42.5 | 37.9 / 16.7 | 0 | 0 | 132,635 | equivalent |
 | small | `cps_cfg` | pass | 16.6 / 40.5 | 168.2 / 13.8 | 0 | 0 | 43,424 | equivalent |
 | small | `cps_ord` | setup -194.2 ps at WC | -194.2 / 28.8 | 430.2 / 16.9 | 0 | 0 | 50,457 | equivalent |
 | small | `cps_pm` | pass | 47.6 / 42.9 | 196.5 / 18.7 | 0 | 0 | 7,230 | equivalent |
@@ -365,7 +365,8 @@ no router DRC violation or unrouted net, and is proved equal to its RTL.
 Setup is missed at the slow corner in five units of the small build. In
 `cps_buf` and `cps_ord` the miss is the path that sets the slack of the
 whole build, cut at the unit boundary: from the ingress store's entry status
-to the VOQ dequeue outputs (`voq.deq_entry`, -314.3 ps), and from the VOQ's
+to the VOQ dequeue outputs (`voq.deq_entry`, -314.3 ps in the layout of
+commit 20b5e2f and -244.3 ps on this tree), and from the VOQ's
 TC descriptors (`voq.tc_desc`) into the VC1 ordering unit's registered offer
 (`u_vc1.desc_q`, -194.2 ps). The other three cross the unit from an input to
 an output in one cycle: `adm.refuse` of `cps_tas_egress` after the
@@ -416,7 +417,7 @@ fail `make test`. The list below also holds what is not built or not run.
 - Layout: only units are laid out (see Synthesis and layout). Every laid-out
   unit meets hold at both corners and is proved equal to its RTL. In the
   small build `cps_buf`, `cps_ord`, `cps_tas_egress`, `cps_tas_common` and
-  `cps_xbar` miss setup at the slow corner by 143.4 to 314.3 ps, and the
+  `cps_xbar` miss setup at the slow corner by 143.4 to 244.3 ps, and the
   large `cps_tas_common` misses at both corners. Of the large build,
   `cps_buf`, `cps_ord`, `cps_tas_egress` and `cps_xbar` have not been laid
   out on this RTL, and its other units were laid out before the last
@@ -437,9 +438,9 @@ fail `make test`. The list below also holds what is not built or not run.
   is completed as an unsupported request through the register port and
   shares the completion space of configuration requests. No test checks
   the isolation of either case yet (see the test plan's planned cases). The
-  UR set hands its requests over one at a time, about six cycles each, and
-  its new logic (the UR set, the records per port) has not been through
-  synthesis, so its timing at 533 MHz is not measured.
+  UR set hands its requests over one at a time, about six cycles each. Its
+  logic went through synthesis and layout only inside the small build's
+  `cps_buf` and `cps_cfg` units (see Layout).
 - Shared modules: the round-robin picks of `cps_tas`, `cps_xbar` and
   `cps_cfg` come from `cps_rr_arbiter`, and the flop queues of
   `cps_tx_buffer`, `cps_cfg_sink` and `cps_cfg_source` from `cps_fifo`.
