@@ -80,8 +80,8 @@ with its best figure under Known issues:
 
 The known-issues list holds no test that fails in the simulator. Its
 Verilator entries are checker failures of the flush and reset tests that
-we take for a sampling artifact (see Known issues), not confirmed on this
-tree.
+went away in the small build once the checks compared with registered
+copies (see Known issues).
 
 ## Use
 
@@ -494,9 +494,11 @@ fail `make test`. The list below also holds what is not built or not run.
   the stream are flop queues that change only on a pop, and the pop is the
   handshake itself, so we took this for Verilator sampling the array
   element of a `$stable` late. Both checks now compare with a copy taken by
-  a register. This was not confirmed by a Verilator run before the tree
-  was handed over, so the Verilator runs of those tests are listed as
-  known issues. The coverage figures of this tree are not measured; the
+  a register. With it, `resets`, `flush_return`, `flush_isolate` and
+  `m5_flush_ur` pass under Verilator in the small build. The other runs,
+  and every large-build run, were not repeated under Verilator before the
+  tree was handed over, so the Verilator runs of those tests stay listed
+  as known issues. The coverage figures of this tree are not measured; the
   last full run of the small build's top-level tests (before the flush
   isolation) reached 90.2 % of lines and 90.6 % of branches, and the large
   build's last CI run 90.3 % of lines and 88.9 % of branches.
