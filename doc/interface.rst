@@ -323,8 +323,8 @@ Further rules:
   downstream bridge) is not written. It is completed with UR and the
   completer ID of an unsupported request's completion, and the error logged
   is Poisoned TLP Received alone, because the request itself is supported.
-  A poisoned configuration write that no switch function claims is an
-  unsupported request.
+  Any other poisoned configuration write is routed as if it were not
+  poisoned.
 - Each received TLP logs at most one error, once its eop has arrived, by
   this precedence: Receiver Overflow, Malformed TLP, Unsupported Request or
   Unexpected Completion, Poisoned TLP Received. A non-posted request that is
