@@ -226,7 +226,7 @@ completion               port whose bus range claims the requester bus;
 message by ID            port whose bus range claims the bus; the upstream
                          secondary bus ends in the switch; otherwise
                          unsupported request
-broadcast message        every downstream port whose link is up; a
+broadcast message        every downstream port that is reported up; a
                          PME_Turn_Off also acts in the switch
 local message            ends in the switch
 message to the root      unsupported request
@@ -469,7 +469,9 @@ is L0.
   completions included, belongs to a request from before its link went down.
 - A TLP is routed against the reported state of its egress in its route
   stage. A TLP whose first beat arrives at ``rx_*`` within 4 cycles of a
-  change of that state may be treated either way.
+  change of that state may be treated either way. The copies of a broadcast
+  go to the downstream ports reported up in its route stage, so a port that
+  is not reported up gets no copy and no broadcast delays its report.
 - A TLP queued to a port or accepted for it before its link went down never
   leaves on that port, even when the link comes back before the TLP has been
   flushed. Its credits are never counted in, or given back to,
