@@ -402,6 +402,17 @@ flush_tag_reuse     port 1's read waits at port 2, whose partner holds
                     by port 0's partner after port 2 went down). Exactly one
                     completion with the tag may reach port 1, the new read's
                     UR or the root's, 9 rounds
+bcast_link_return   port 0's partner sends broadcast vendor-defined messages
+                    with 16, 32 or 64 idle cycles between them while each
+                    downstream link in turn goes down for 30 cycles, timed
+                    so that a broadcast arrives 3 cycles after
+                    ``link_state`` leaves 0. ``rx_fc_valid`` must rise
+                    exactly 10 cycles after that. No broadcast that arrives
+                    more than 4 cycles after the slice went down and more
+                    than 4 before the report may leave on the port, every
+                    broadcast that arrives more than 4 cycles after the
+                    report must, and so must a posted write from a peer
+                    sent after the report
 =================== ========================================================
 
 Egress buffer and matching cases

@@ -2178,6 +2178,7 @@ module tb_tests
       "cfg_poisoned_write": test_cfg_poisoned_write();
       "prefix_credits": test_prefix_credits();
       "ur_zero_length": test_ur_zero_length();
+      "bcast_link_return": test_bcast_link_return();
       default: tb_error($sformatf("unknown test %s", test_name));
     endcase
   endtask

@@ -412,6 +412,168 @@
     end
   endtask
 
+  // BCAST LINK RETURN: a downstream link bounces under a steady stream of broadcasts from port 0
+  localparam int BCAST_LEAD = 300;  // broadcasts before the link goes down
+  localparam int BCAST_AFTER = 300;  // broadcasts after the report
+  localparam longint BCAST_HOLD_LIMIT = 1000;  // from the link's return, the stream stops without a report
+  localparam longint BCAST_FLUX = 4;  // a broadcast this close to a change of the report may go either way
+  localparam longint BCAST_RETURN_LAG = 3;  // from the link's return to the first broadcast after it
+
+  bit bcast_stop;
+  tlp_t bcast_sent[$];
+  longint bcast_sop[$];  // cycle in which port 0 took each broadcast
+
+  // One broadcast waits at port 0's partner behind the one being sent, so the partner
+  // starts each gap idle cycles after the one before. Every broadcast is a single beat.
+  task automatic bcast_stream(input int gap);
+    longint taken;
+    traffic_streams++;
+    taken = rx_tlps[0];
+    while (!bcast_stop || bcast_sop.size() < bcast_sent.size()) begin
+      if (!bcast_stop && rx_queue[0].size() == 0) begin
+        tlp_t message;
+        message = make_vendor_msg(ROUTE_BROADCAST, 0, 0, ROOT_ID, bcast_sent.size(), 0);
+        message.idle_before = gap;
+        send(0, message);
+        bcast_sent.push_back(message);
+      end
+      @(negedge clk);
+      while (rx_tlps[0] > taken) begin
+        taken++;
+        bcast_sop.push_back(rx_last_sop[0]);
+      end
+    end
+    traffic_streams--;
+  endtask
+
+  // Waits for the report until the cycle limit and sends the write once the report is
+  // more than BCAST_FLUX cycles old; report stays -1 without a report. The rising edge
+  // that samples rx_fc_valid high records the report, so it is read a cycle later.
+  task automatic bcast_write_after_report(input int port, input int peer, input tlp_t write, input longint limit,
+                                          inout longint report);
+    if (report >= 0) return;
+    while (rx_fc_valid[port] !== 1'b1 && cycle < limit) @(negedge clk);
+    if (rx_fc_valid[port] !== 1'b1) return;
+    @(negedge clk);
+    report = first_up_cycle[port];
+    while (cycle <= report + BCAST_FLUX) @(negedge clk);
+    send(peer, write);
+  endtask
+
+  task automatic bcast_return_round(input int port, input int gap);
+    tlp_t write;
+    int peer;
+    int sent;
+    int spaced;
+    int while_down;
+    int after_report;
+    longint down;
+    longint back;
+    longint report;
+    longint target;
+    peer = (port == 1) ? 2 : 1;
+    note_phase($sformatf("port %0d down for %0d cycles under broadcasts %0d cycles apart", port, RETURN_DOWN_CYCLES,
+                         gap + 1));
+    for (int index = 0; index < NUM_PORTS; index++) tx_log[index].delete();
+    bcast_sent.delete();
+    bcast_sop.delete();
+    bcast_stop = 1'b0;
+    fork
+      bcast_stream(gap);
+    join_none
+    repeat (BCAST_LEAD) @(negedge clk);
+
+    // The link goes down so that a broadcast arrives BCAST_RETURN_LAG cycles after link_state
+    // leaves 0, well before the report. The hold is set just after a rising edge, so the next
+    // edge is the first to sample link_state 0.
+    sent = bcast_sop.size();
+    while (bcast_sop.size() == sent) @(negedge clk);
+    target = bcast_sop[sent];
+    while (target - longint'(RETURN_DOWN_CYCLES) - BCAST_RETURN_LAG <= cycle + 1) target += longint'(gap) + 1;
+    while (cycle < target - longint'(RETURN_DOWN_CYCLES) - BCAST_RETURN_LAG - 1) @(negedge clk);
+    @(posedge clk);
+    flap_link(port, RETURN_DOWN_CYCLES, down);
+    while (link_state[port] == LINK_DOWN) @(negedge clk);
+    @(negedge clk);
+    back = link_return[port];
+    if (back - down != longint'(RETURN_DOWN_CYCLES) || back + BCAST_RETURN_LAG != target) begin
+      tb_error($sformatf("port %0d: link_state 0 from cycle %0d to %0d, intended %0d cycles ending in cycle %0d",
+                         port, down, back, RETURN_DOWN_CYCLES, target - BCAST_RETURN_LAG));
+    end
+
+    // A posted write from a peer follows the report while the broadcasts go on. Without a
+    // report the stream stops at the limit, and the write waits for a later report.
+    write = make_mem(1'b1, mem_base(port) + 'h3_0000 + 'h40 * gap, 4, 0, 0, endpoint_id(peer), gap);
+    report = -1;
+    bcast_write_after_report(port, peer, write, back + BCAST_HOLD_LIMIT, report);
+    if (report >= 0) repeat (BCAST_AFTER) @(negedge clk);
+    bcast_stop = 1'b1;
+    while (traffic_streams != 0) @(negedge clk);
+    bcast_write_after_report(port, peer, write, back + BCAST_HOLD_LIMIT + FLAP_REPORT_BOUND, report);
+    if (report < 0) begin
+      tb_error($sformatf("port %0d: link_state left 0 in cycle %0d and the port was not reported up for %0d cycles",
+                         port, back, BCAST_HOLD_LIMIT + FLAP_REPORT_BOUND));
+    end else if (report != back + REPORT_CYCLES) begin
+      tb_error($sformatf("port %0d: link_state left 0 in cycle %0d, rx_fc_valid rose in cycle %0d, not %0d, %s %0d %s",
+                         port, back, report, back + REPORT_CYCLES, "under broadcasts", gap + 1, "cycles apart"));
+    end
+    wait_quiet();
+
+    // The partner kept the intended pace
+    spaced = 0;
+    for (int index = 1; index < bcast_sop.size(); index++) begin
+      if (bcast_sop[index] - bcast_sop[index-1] != longint'(gap) + 1) spaced++;
+    end
+    if (spaced != 0) begin
+      tb_error($sformatf("port 0's partner sent %0d of %0d broadcasts other than %0d cycles after the one before",
+                         spaced, bcast_sop.size() - 1, gap + 1));
+    end
+
+    // The slice is in reset from the cycle after link_state is seen 0, because the switch
+    // registers it, so the window around the port going down is counted from that cycle.
+    while_down = 0;
+    after_report = 0;
+    foreach (bcast_sent[index]) begin
+      longint sop;
+      sop = bcast_sop[index];
+      if (report >= 0 && sop > report + BCAST_FLUX) begin
+        after_report++;
+        expect_arrival(port, bcast_sent[index],
+                       $sformatf("broadcast taken in cycle %0d, after the report in cycle %0d,", sop, report));
+      end else if (sop > down + 1 + BCAST_FLUX && (report < 0 || sop < report - BCAST_FLUX)) begin
+        while_down++;
+        if (arrival(port, bcast_sent[index]) >= 0) begin
+          tb_error($sformatf("port %0d: a broadcast taken in cycle %0d left on it, its link went down in cycle %0d %s",
+                             port, sop, down, (report < 0) ? "and it was never reported up" :
+                             $sformatf("and it was reported up in cycle %0d", report)));
+        end
+      end
+    end
+    if (report == back + REPORT_CYCLES && (while_down == 0 || after_report == 0)) begin
+      tb_error($sformatf("port %0d: %0d broadcasts arrived while it was down and %0d after its report, %s", port,
+                         while_down, after_report, "at least one of each intended"));
+    end
+    if (report >= 0) begin
+      if (rx_last_sop[peer] <= report + BCAST_FLUX) begin
+        tb_error($sformatf("port %0d took the write in cycle %0d, port %0d was reported up in cycle %0d", peer,
+                           rx_last_sop[peer], port, report));
+      end
+      expect_arrival(port, write, "posted write after the report");
+    end
+    $display("STAT bcast_link_return: port %0d, broadcasts %0d cycles apart, %s, %0d broadcasts while down, %0d after",
+             port, gap + 1, (report < 0) ? "never reported up" : $sformatf("reported up %0d cycles after its return",
+             report - back), while_down, after_report);
+  endtask
+
+  task automatic test_bcast_link_return();
+    int gap[3];
+    gap = '{16, 32, 64};
+    tx_log_enable = 1'b1;
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      foreach (gap[index]) bcast_return_round(port, gap[index]);
+    end
+  endtask
+
   // SET-UP
   function automatic void setup_return_test();
     case (test_name)
@@ -419,6 +581,15 @@
       "flush_tag_reuse": train_cycles[REUSE_SOURCE] = 0;
       "sched_swap_commit": setup_sched_test();
       "link_flap_random": for (int port = 1; port < NUM_PORTS; port++) train_cycles[port] = 1;
+      "bcast_link_return": begin
+        for (int port = 0; port < NUM_PORTS; port++) begin
+          tx_pace[port] = 1'b0;
+          if (port != 0) train_cycles[port] = 1;
+          for (int vc = 0; vc < NUM_VC; vc++) begin
+            for (int kind = 0; kind < NUM_FC_TYPES; kind++) partner_infinite[port][vc][kind] = 1'b1;
+          end
+        end
+      end
       default: ;
     endcase
   endfunction
