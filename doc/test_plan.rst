@@ -364,6 +364,33 @@ link_flap_random    random traffic on every port while each downstream link
                     apart; the model checks every TLP against the flush
                     rules and every port must have ``rx_fc_valid`` high
                     within 2,048 cycles once its partner is idle
+bcast_all_down      every downstream link down while port 0 sends, back to
+                    back, vendor broadcasts with and without data on TC0 and
+                    on TC4 (VC1), a PME_Turn_Off, messages that end in the
+                    switch and an unsupported write, between posted writes
+                    to every port; the PME_TO_Ack must leave while the
+                    links stay down and port 0's credits must return; the
+                    links come back one at a time with the same mix after
+                    each return, then the mix runs with every other number
+                    of ports up; 16 back-to-back broadcasts around the
+                    report of a returning port, alone, beside a port that
+                    is up and beside a stalled one; a link down halfway
+                    through a burst held at its stalled port. Every return
+                    with nothing held must be reported up exactly 10 cycles
+                    after the link, also under a burst. No copy taken more
+                    than 4 cycles before a port's report and no write sent
+                    while it was down may leave there, the later copies
+                    must, and each VC keeps its order of writes and
+                    broadcasts at every port that is up
+bcast_flap_random   each downstream link goes down 30 times for 1 to 40
+                    cycles, 20 to 400 cycles after its previous report,
+                    while port 0 sends broadcasts of every TC with 0 to 16
+                    dwords and writes to the ports reported up, 0 to 40
+                    cycles apart; the model decides where each copy goes;
+                    every return must be reported up after 10 to 2,048
+                    cycles, and once the stream stops every port must be
+                    up and a last broadcast must reach every downstream
+                    port
 order_killed_reach  a posted write nullified after cut-through, followed on
                     the same ingress by a read or completion 0 to 7 cycles
                     after its eop, which must leave within 3,000 cycles

@@ -2175,6 +2175,8 @@ module tb_tests
       "bcast_link_vc": test_bcast_link_vc();
       "ur_link_vc": test_ur_link_vc();
       "flush_tag_reuse": test_flush_tag_reuse();
+      "bcast_all_down": test_bcast_all_down();
+      "bcast_flap_random": test_bcast_flap_random();
       "cfg_poisoned_write": test_cfg_poisoned_write();
       "prefix_credits": test_prefix_credits();
       "ur_zero_length": test_ur_zero_length();

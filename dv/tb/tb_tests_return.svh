@@ -1,4 +1,4 @@
-// Link return, link flap and commit-in-swap-cycle tests, included in tb_tests.
+// Link return, link flap, broadcasts across link changes and commit-in-swap-cycle tests, included in tb_tests.
 
   // CPL AFTER LINK UP: a read sent in a returned port's first cycle of rx_fc_valid gets its completion
   localparam int RETURN_PORT = NUM_PORTS - 1;
@@ -419,28 +419,28 @@
   localparam longint BCAST_FLUX = 4;  // a broadcast this close to a change of the report may go either way
   localparam longint BCAST_RETURN_LAG = 3;  // from the link's return to the first broadcast after it
 
-  bit bcast_stop;
-  tlp_t bcast_sent[$];
-  longint bcast_sop[$];  // cycle in which port 0 took each broadcast
+  bit return_stop;
+  tlp_t return_sent[$];
+  longint return_sop[$];  // cycle in which port 0 took each broadcast
 
   // One broadcast waits at port 0's partner behind the one being sent, so the partner
   // starts each gap idle cycles after the one before. Every broadcast is a single beat.
-  task automatic bcast_stream(input int gap);
+  task automatic return_stream(input int gap);
     longint taken;
     traffic_streams++;
     taken = rx_tlps[0];
-    while (!bcast_stop || bcast_sop.size() < bcast_sent.size()) begin
-      if (!bcast_stop && rx_queue[0].size() == 0) begin
+    while (!return_stop || return_sop.size() < return_sent.size()) begin
+      if (!return_stop && rx_queue[0].size() == 0) begin
         tlp_t message;
-        message = make_vendor_msg(ROUTE_BROADCAST, 0, 0, ROOT_ID, bcast_sent.size(), 0);
+        message = make_vendor_msg(ROUTE_BROADCAST, 0, 0, ROOT_ID, return_sent.size(), 0);
         message.idle_before = gap;
         send(0, message);
-        bcast_sent.push_back(message);
+        return_sent.push_back(message);
       end
       @(negedge clk);
       while (rx_tlps[0] > taken) begin
         taken++;
-        bcast_sop.push_back(rx_last_sop[0]);
+        return_sop.push_back(rx_last_sop[0]);
       end
     end
     traffic_streams--;
@@ -475,20 +475,20 @@
     note_phase($sformatf("port %0d down for %0d cycles under broadcasts %0d cycles apart", port, RETURN_DOWN_CYCLES,
                          gap + 1));
     for (int index = 0; index < NUM_PORTS; index++) tx_log[index].delete();
-    bcast_sent.delete();
-    bcast_sop.delete();
-    bcast_stop = 1'b0;
+    return_sent.delete();
+    return_sop.delete();
+    return_stop = 1'b0;
     fork
-      bcast_stream(gap);
+      return_stream(gap);
     join_none
     repeat (BCAST_LEAD) @(negedge clk);
 
     // The link goes down so that a broadcast arrives BCAST_RETURN_LAG cycles after link_state
     // leaves 0, well before the report. The hold is set just after a rising edge, so the next
     // edge is the first to sample link_state 0.
-    sent = bcast_sop.size();
-    while (bcast_sop.size() == sent) @(negedge clk);
-    target = bcast_sop[sent];
+    sent = return_sop.size();
+    while (return_sop.size() == sent) @(negedge clk);
+    target = return_sop[sent];
     while (target - longint'(RETURN_DOWN_CYCLES) - BCAST_RETURN_LAG <= cycle + 1) target += longint'(gap) + 1;
     while (cycle < target - longint'(RETURN_DOWN_CYCLES) - BCAST_RETURN_LAG - 1) @(negedge clk);
     @(posedge clk);
@@ -507,7 +507,7 @@
     report = -1;
     bcast_write_after_report(port, peer, write, back + BCAST_HOLD_LIMIT, report);
     if (report >= 0) repeat (BCAST_AFTER) @(negedge clk);
-    bcast_stop = 1'b1;
+    return_stop = 1'b1;
     while (traffic_streams != 0) @(negedge clk);
     bcast_write_after_report(port, peer, write, back + BCAST_HOLD_LIMIT + FLAP_REPORT_BOUND, report);
     if (report < 0) begin
@@ -521,28 +521,28 @@
 
     // The partner kept the intended pace
     spaced = 0;
-    for (int index = 1; index < bcast_sop.size(); index++) begin
-      if (bcast_sop[index] - bcast_sop[index-1] != longint'(gap) + 1) spaced++;
+    for (int index = 1; index < return_sop.size(); index++) begin
+      if (return_sop[index] - return_sop[index-1] != longint'(gap) + 1) spaced++;
     end
     if (spaced != 0) begin
       tb_error($sformatf("port 0's partner sent %0d of %0d broadcasts other than %0d cycles after the one before",
-                         spaced, bcast_sop.size() - 1, gap + 1));
+                         spaced, return_sop.size() - 1, gap + 1));
     end
 
     // The slice is in reset from the cycle after link_state is seen 0, because the switch
     // registers it, so the window around the port going down is counted from that cycle.
     while_down = 0;
     after_report = 0;
-    foreach (bcast_sent[index]) begin
+    foreach (return_sent[index]) begin
       longint sop;
-      sop = bcast_sop[index];
+      sop = return_sop[index];
       if (report >= 0 && sop > report + BCAST_FLUX) begin
         after_report++;
-        expect_arrival(port, bcast_sent[index],
+        expect_arrival(port, return_sent[index],
                        $sformatf("broadcast taken in cycle %0d, after the report in cycle %0d,", sop, report));
       end else if (sop > down + 1 + BCAST_FLUX && (report < 0 || sop < report - BCAST_FLUX)) begin
         while_down++;
-        if (arrival(port, bcast_sent[index]) >= 0) begin
+        if (arrival(port, return_sent[index]) >= 0) begin
           tb_error($sformatf("port %0d: a broadcast taken in cycle %0d left on it, its link went down in cycle %0d %s",
                              port, sop, down, (report < 0) ? "and it was never reported up" :
                              $sformatf("and it was reported up in cycle %0d", report)));
@@ -574,6 +574,449 @@
     end
   endtask
 
+  // BCAST ALL DOWN: broadcasts while every downstream link, or some of them, is down
+  localparam int DOWN_BCAST_TC = 4;  // TC_VC1 maps it to VC1, which port 0 has enabled
+  localparam int DOWN_WRITE_TC = 5;  // posted writes on VC1, ordered with every VC1 broadcast
+  localparam int BURST_LENGTH = 16;  // back-to-back broadcasts, within port 0's VC0 header credits
+  localparam int BURST_DOWN_AFTER = 8;  // broadcasts of a burst taken before its port goes down
+
+  int bcast_serial;
+  int write_serial;
+  tlp_t absent_tlp[$];  // must never leave at the port beside it
+  int absent_port[$];
+
+  function automatic tlp_t bcast_message(input int length, input int tc);
+    int serial;
+    serial = bcast_serial;
+    bcast_serial++;
+    return make_vendor_msg(ROUTE_BROADCAST, 0, length, own_id(0, serial / 256), serial % 256, tc);
+  endfunction
+
+  function automatic tlp_t bcast_write(input int port, input int length, input int tc);
+    int serial;
+    int slot;
+    longint unsigned offset;
+    serial = write_serial;
+    write_serial++;
+    slot = serial % 'h4_0000;
+    offset = 'h20_0000 + 'h40 * longint'(slot);
+    return make_mem(1'b1, mem_base(port) + offset, length, tc, 0, own_id(0, 4), serial % 256);
+  endfunction
+
+  function automatic bit [NUM_PORTS-1:0] ports_up();
+    bit [NUM_PORTS-1:0] up;
+    up = '0;
+    for (int port = 1; port < NUM_PORTS; port++) up[port] = !link_hold_down[port];
+    return up;
+  endfunction
+
+  function automatic void expect_absent(input int port, input tlp_t tlp);
+    absent_tlp.push_back(tlp);
+    absent_port.push_back(port);
+  endfunction
+
+  task automatic check_absent(input string what);
+    foreach (absent_tlp[index]) begin
+      if (arrival(absent_port[index], absent_tlp[index]) >= 0) begin
+        tb_error($sformatf("%s: a TLP routed while port %0d was down left there: %s", what, absent_port[index],
+                           tlp_text(absent_tlp[index])));
+      end
+    end
+    absent_tlp.delete();
+    absent_port.delete();
+  endtask
+
+  task automatic drop_links(input bit [NUM_PORTS-1:0] down);
+    for (int port = 1; port < NUM_PORTS; port++) if (down[port]) link_hold_down[port] = 1'b1;
+    for (int port = 1; port < NUM_PORTS; port++) if (down[port]) wait_link(port, LINK_DOWN);
+    repeat (20) @(negedge clk);
+  endtask
+
+  // The switch holds nothing for a port whose link comes back here, so it must be
+  // reported up exactly REPORT_CYCLES after link_state leaves 0.
+  task automatic return_link(input int port, input string what);
+    longint start;
+    start = cycle;
+    link_hold_down[port] = 1'b0;
+    while (link_return[port] < start) @(negedge clk);
+    while (rx_fc_valid[port] !== 1'b1 && cycle - link_return[port] <= FLAP_REPORT_BOUND) @(negedge clk);
+    repeat (2) @(negedge clk);
+    if (rx_fc_valid[port] !== 1'b1) begin
+      tb_error($sformatf("%s: port %0d not reported up %0d cycles after its link_state left 0 in cycle %0d", what,
+                         port, FLAP_REPORT_BOUND, link_return[port]));
+    end else if (first_up_cycle[port] != link_return[port] + REPORT_CYCLES) begin
+      tb_error($sformatf("%s: port %0d link_state left 0 in cycle %0d, rx_fc_valid rose in cycle %0d %s", what, port,
+                         link_return[port], first_up_cycle[port], "with nothing held for it"));
+    end
+  endtask
+
+  // Posted writes to every downstream port on both VCs, a mix of broadcasts with a
+  // PME_Turn_Off, TLPs that end in the switch, and more writes, all back to back.
+  // Each VC keeps its own order of writes and broadcasts at a port that is up.
+  task automatic bcast_mix_round(input string what);
+    bit [NUM_PORTS-1:0] up;
+    tlp_t first[NUM_PORTS][2];
+    tlp_t last[NUM_PORTS][2];
+    tlp_t message[4];
+    tlp_t list[$];
+    int earlier;
+    up = ports_up();
+    note_phase($sformatf("%s: broadcast mix with downstream ports %b up", what, up[NUM_PORTS-1:1]));
+    earlier = acks_upstream();
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      first[port][0] = bcast_write(port, 4, 0);
+      first[port][1] = bcast_write(port, 2, DOWN_WRITE_TC);
+      send(0, first[port][0]);
+      send(0, first[port][1]);
+    end
+    message[0] = bcast_message(0, 0);
+    message[1] = bcast_message(2, DOWN_BCAST_TC);
+    message[2] = bcast_message(1, 0);
+    message[3] = bcast_message(0, DOWN_BCAST_TC);
+    send(0, message[0]);
+    send(0, message[1]);
+    send(0, turn_off());
+    send(0, message[2]);
+
+    // A Type 1 vendor message routed locally and one to the upstream secondary bus end in
+    // the switch, and a write to slot 0 of the upstream window is an unsupported request
+    send(0, make_vendor_msg(ROUTE_LOCAL, 0, 0, own_id(0, 5), bcast_serial % 256, 0));
+    send(0, make_vendor_msg(ROUTE_ID, sec_bus(0) << 8, 1, own_id(0, 5), bcast_serial % 256, DOWN_BCAST_TC));
+    send(0, make_mem(1'b1, mem_base(0) + 'h300, 2, 0, 0, own_id(0, 5), bcast_serial % 256));
+    send(0, message[3]);
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      last[port][0] = bcast_write(port, 1, 0);
+      last[port][1] = bcast_write(port, 8, DOWN_WRITE_TC);
+      send(0, last[port][0]);
+      send(0, last[port][1]);
+    end
+
+    // With no downstream port up the PME_TO_Ack goes at once, else once the partners answer
+    wait_taken(0, rx_target(0), $sformatf("%s: broadcast mix", what));
+    expect_acks(earlier, 1, 2000, $sformatf("%s: PME_Turn_Off with downstream ports %b up", what, up[NUM_PORTS-1:1]));
+    wait_quiet();
+    expect_credits_back(0, $sformatf("%s: broadcast mix", what));
+
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      if (up[port]) begin
+        list = '{first[port][0], message[0], message[2], last[port][0]};
+        expect_order(port, list, $sformatf("%s, VC0", what));
+        list = '{first[port][1], message[1], message[3], last[port][1]};
+        expect_order(port, list, $sformatf("%s, VC1", what));
+      end else begin
+        foreach (message[index]) expect_absent(port, message[index]);
+        for (int vc = 0; vc < 2; vc++) begin
+          expect_absent(port, first[port][vc]);
+          expect_absent(port, last[port][vc]);
+        end
+      end
+    end
+  endtask
+
+  // Brings the downstream links back one at a time, with a broadcast mix after each
+  task automatic return_one_by_one(input string what, input bit mix);
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      if (!link_hold_down[port]) continue;
+      return_link(port, what);
+      if (mix) bcast_mix_round($sformatf("%s, port %0d back", what, port));
+    end
+    repeat (100) @(negedge clk);
+    check_absent(what);
+  endtask
+
+  // Taken cycle of each TLP that port 0 takes from now on, one per cycle at most
+  longint burst_sop[$];
+
+  task automatic watch_burst(input int count);
+    longint base;
+    longint start;
+    base = rx_tlps[0];
+    start = cycle;
+    burst_sop.delete();
+    while (burst_sop.size() < count && cycle - start < 2000) begin
+      @(negedge clk);
+      if (rx_tlps[0] - base > longint'(burst_sop.size()) + 1) begin
+        tb_error("burst: port 0 took two TLPs between two falling edges");
+        return;
+      end
+      if (rx_tlps[0] - base > longint'(burst_sop.size())) burst_sop.push_back(rx_last_sop[0]);
+    end
+    if (burst_sop.size() < count) tb_error($sformatf("burst: %0d of %0d broadcasts taken", burst_sop.size(), count));
+  endtask
+
+  // A burst of broadcasts without data, the first taken lead cycles before the port's
+  // report is due, so that those taken before it go nowhere, or only to other, and the
+  // later ones go to the port too. A write to the port follows them.
+  task automatic burst_report_round(input int round, input int port, input int other, input int lead,
+                                    input bit stall_other);
+    tlp_t burst[$];
+    tlp_t after;
+    tlp_t list[$];
+    longint due;
+    longint report;
+    string what;
+    what = $sformatf("burst round %0d", round);
+    note_phase($sformatf("%s: port %0d reported up inside a burst of %0d broadcasts, %s", what, port, BURST_LENGTH,
+                         (other == 0) ? "no other port up" : $sformatf("port %0d up%s", other, stall_other ?
+                         " and stalled" : "")));
+    expect_credits_back(0, $sformatf("%s, before the link returns", what));
+    for (int index = 0; index < BURST_LENGTH; index++) burst.push_back(bcast_message(0, 0));
+    after = bcast_write(port, 2, 0);
+    rx_hold[0] = 1'b1;
+    foreach (burst[index]) send(0, burst[index]);
+    send(0, after);
+    if (stall_other) tx_ready_pct[other] = 0;
+
+    due = cycle;
+    link_hold_down[port] = 1'b0;
+    while (link_return[port] < due) @(negedge clk);
+    report = link_return[port] + REPORT_CYCLES;
+    due = report - longint'(lead);
+    if (cycle > due - 1) tb_error($sformatf("%s: the burst cannot start %0d cycles before the report", what, lead));
+    while (cycle < due - 1) @(negedge clk);
+    rx_hold[0] = 1'b0;
+    watch_burst(BURST_LENGTH);
+    if (stall_other) begin
+      repeat (200) @(negedge clk);
+      tx_ready_pct[other] = 100;
+    end
+    wait_taken(0, rx_target(0), what);
+    wait_quiet();
+    expect_credits_back(0, what);
+
+    while (rx_fc_valid[port] !== 1'b1 && cycle - report <= FLAP_REPORT_BOUND) @(negedge clk);
+    repeat (2) @(negedge clk);
+    if (rx_fc_valid[port] !== 1'b1) begin
+      tb_error($sformatf("%s: port %0d not reported up %0d cycles after its link_state left 0 in cycle %0d", what, port,
+                         FLAP_REPORT_BOUND, link_return[port]));
+    end else if (first_up_cycle[port] != report) begin
+      tb_error($sformatf("%s: port %0d link_state left 0 in cycle %0d, rx_fc_valid rose in cycle %0d under a burst %s",
+                         what, port, link_return[port], first_up_cycle[port], "of broadcasts"));
+    end
+    $display("[%0d] %s: report due in cycle %0d, broadcasts taken in cycles %0d to %0d", cycle, what, report,
+             burst_sop[0], burst_sop[burst_sop.size()-1]);
+
+    // Copies at the returning port, judged by its report due 10 cycles after the link
+    list.delete();
+    foreach (burst_sop[index]) begin
+      if (burst_sop[index] < report - 4 && arrival(port, burst[index]) >= 0) begin
+        tb_error($sformatf("%s: broadcast %0d, taken in cycle %0d, left at port %0d, reported up in cycle %0d", what,
+                           index, burst_sop[index], port, report));
+      end
+      if (burst_sop[index] > report + 4) list.push_back(burst[index]);
+    end
+    list.push_back(after);
+    expect_order(port, list, $sformatf("%s at the returning port", what));
+    if (other != 0) begin
+      list = burst;
+      expect_order(other, list, $sformatf("%s at port %0d", what, other));
+    end
+  endtask
+
+  // A burst of broadcasts to the only port up, whose partner takes nothing, and its link
+  // goes down in the middle of the burst. No copy may leave there, and the copies held
+  // for it are flushed, which gives port 0 its credits back.
+  task automatic burst_down_round(input int round, input int port);
+    tlp_t burst[$];
+    tlp_t list[$];
+    tlp_t first;
+    tlp_t after;
+    tlp_t message;
+    longint base;
+    string what;
+    what = $sformatf("down round %0d", round);
+    note_phase($sformatf("%s: port %0d stalled and down after %0d of %0d broadcasts", what, port, BURST_DOWN_AFTER,
+                         BURST_LENGTH));
+    tx_ready_pct[port] = 0;
+    for (int index = 0; index < BURST_LENGTH; index++) begin
+      burst.push_back((index % 4 == 3) ? bcast_message(1, DOWN_BCAST_TC) : bcast_message(0, 0));
+    end
+    base = rx_tlps[0];
+    foreach (burst[index]) send(0, burst[index]);
+    while (rx_tlps[0] < base + longint'(BURST_DOWN_AFTER)) @(negedge clk);
+    link_hold_down[port] = 1'b1;
+    wait_link(port, LINK_DOWN);
+    wait_taken(0, rx_target(0), what);
+    tx_ready_pct[port] = 100;
+    wait_quiet();
+    expect_credits_back(0, $sformatf("%s, copies flushed", what));
+    foreach (burst[index]) expect_absent(port, burst[index]);
+
+    return_link(port, what);
+    first = bcast_write(port, 4, 0);
+    message = bcast_message(2, 0);
+    after = bcast_write(port, 1, 0);
+    send(0, first);
+    send(0, message);
+    send(0, after);
+    wait_quiet();
+    list = '{first, message, after};
+    expect_order(port, list, $sformatf("%s after the return", what));
+    check_absent(what);
+  endtask
+
+  task automatic test_bcast_all_down();
+    bit [NUM_PORTS-1:0] everyone;
+    bit [NUM_PORTS-1:0] up;
+    int last;
+    last = NUM_PORTS - 1;
+    everyone = '1;
+    everyone[0] = 1'b0;
+    tx_log_enable = 1'b1;
+    bcast_serial = 0;
+    write_serial = 0;
+
+    // Every downstream link down, then back one at a time
+    drop_links(everyone);
+    bcast_mix_round("every link down");
+    bcast_mix_round("every link down again");
+    return_one_by_one("links back one by one", 1'b1);
+
+    // Every other size of target set, the ports up rotating
+    for (int size = 1; size < last; size++) begin
+      up = '0;
+      for (int index = 0; index < size; index++) up[1+(size+index)%last] = 1'b1;
+      drop_links(everyone & ~up);
+      bcast_mix_round($sformatf("%0d of %0d ports up", size, last));
+      return_one_by_one($sformatf("%0d of %0d ports up", size, last), 1'b0);
+    end
+
+    // A report inside a burst, alone, beside a port that is up, and beside a stalled one
+    for (int round = 0; round < 4; round++) begin
+      int port;
+      int other;
+      port  = 1 + round % last;
+      other = (round < 2) ? 0 : 1 + (round + 1) % last;
+      drop_links(everyone & ~(other == 0 ? '0 : 1 << other));
+      burst_report_round(round, port, other, (round % 2 == 0) ? 8 : 6, round == 3);
+      return_one_by_one($sformatf("burst round %0d", round), 1'b0);
+    end
+
+    // A link down inside a burst held at its port
+    for (int round = 0; round < 2; round++) begin
+      int port;
+      port = last - round;
+      drop_links(everyone & ~(1 << port));
+      burst_down_round(round, port);
+      return_one_by_one($sformatf("down round %0d", round), 1'b0);
+    end
+
+    note_phase("every port up");
+    bcast_mix_round("every link back");
+    check_absent("end");
+  endtask
+
+  // BCAST FLAP RANDOM: random broadcasts and writes from port 0 while downstream links flap
+  localparam int BCAST_FLAPS = 30;  // per downstream port
+
+  bit bcast_stream_stop;
+  int bcast_flappers;
+  longint bcast_report_least;
+  longint bcast_report_most;
+  int bcast_sent;
+  int bcast_writes;
+
+  // Flaps of 1 to 40 cycles; the next waits for the report, which the testbench bounds
+  task automatic bcast_flapper(input int port, input longint unsigned state);
+    for (int flap = 0; flap < BCAST_FLAPS; flap++) begin
+      longint from;
+      longint back;
+      repeat (rnd_between(state, 20, 400)) @(negedge clk);
+      flap_link(port, rnd_between(state, 1, 40), from);
+      while (link_return[port] < from) @(negedge clk);
+      back = link_return[port];
+      while (rx_fc_valid[port] !== 1'b1 && cycle - back <= FLAP_REPORT_BOUND) @(negedge clk);
+      repeat (2) @(negedge clk);
+      if (rx_fc_valid[port] !== 1'b1) begin
+        tb_error($sformatf("port %0d not reported up %0d cycles after its link_state left 0 in cycle %0d", port,
+                           FLAP_REPORT_BOUND, back));
+        continue;
+      end
+      if (first_up_cycle[port] - back < REPORT_CYCLES) begin
+        tb_error($sformatf("port %0d reported up in cycle %0d, %0d cycles after its link_state left 0", port,
+                           first_up_cycle[port], first_up_cycle[port] - back));
+      end
+      if (first_up_cycle[port] - back < bcast_report_least) bcast_report_least = first_up_cycle[port] - back;
+      if (first_up_cycle[port] - back > bcast_report_most) bcast_report_most = first_up_cycle[port] - back;
+    end
+    bcast_flappers--;
+  endtask
+
+  // Broadcasts of any TC, with and without data, and writes to the ports reported up,
+  // so that only the broadcasts could hold a returning port's report
+  task automatic bcast_stream(input longint unsigned state);
+    traffic_streams++;
+    while (!bcast_stream_stop) begin
+      repeat (rnd_between(state, 0, 40)) @(negedge clk);
+      if (rnd_chance(state, 60)) begin
+        send(0, bcast_message(rnd_chance(state, 50) ? 0 : rnd_between(state, 1, 16), rnd_between(state, 0, 7)));
+        bcast_sent++;
+      end else begin
+        int port;
+        int length;
+        port = rnd_between(state, 1, NUM_PORTS - 1);
+        length = rnd_between(state, 1, 16);
+        if (rx_fc_valid[port] === 1'b1) begin
+          send(0, bcast_write(port, length, rnd_between(state, 0, 7)));
+          bcast_writes++;
+        end
+      end
+    end
+    traffic_streams--;
+  endtask
+
+  task automatic test_bcast_flap_random();
+    longint unsigned state;
+    longint start;
+    tlp_t final_message;
+    tx_log_enable = 1'b1;
+    bcast_serial = 0;
+    write_serial = 0;
+    bcast_sent = 0;
+    bcast_writes = 0;
+    bcast_report_least = 1000000;
+    bcast_report_most = 0;
+    bcast_stream_stop = 1'b0;
+
+    // Each process draws from its own copy of the test stream, so the run repeats
+    note_phase($sformatf("%0d flaps of every downstream link under a broadcast stream", BCAST_FLAPS));
+    state = rng_state[TEST_STREAM];
+    fork
+      bcast_stream(state ^ 64'h5bd1_e995_0000_0001);
+    join_none
+    bcast_flappers = 0;
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      bcast_flappers++;
+      fork
+        automatic int target = port;
+        automatic longint unsigned seed_state = state ^ (64'h9e37_79b9_0000_0000 * (longint'(target) + 1));
+        bcast_flapper(target, seed_state);
+      join_none
+    end
+    while (bcast_flappers != 0) @(negedge clk);
+    repeat (200) @(negedge clk);
+
+    note_phase("stream stopped, every link up");
+    bcast_stream_stop = 1'b1;
+    while (traffic_streams != 0) @(negedge clk);
+    wait_quiet();
+    start = cycle;
+    while (rx_fc_valid !== '1 && cycle - start <= FLAP_REPORT_BOUND) @(negedge clk);
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      if (rx_fc_valid[port] !== 1'b1) begin
+        tb_error($sformatf("port %0d not reported up %0d cycles after the stream stopped (link_state %0d)", port,
+                           FLAP_REPORT_BOUND, link_state[port]));
+      end
+    end
+
+    final_message = bcast_message(4, 0);
+    send(0, final_message);
+    wait_quiet();
+    for (int port = 1; port < NUM_PORTS; port++) expect_arrival(port, final_message, "final broadcast");
+    $display("STAT bcast_flap_random: %0d broadcasts, %0d writes, reports %0d to %0d cycles after the link", bcast_sent,
+             bcast_writes, bcast_report_least, bcast_report_most);
+  endtask
+
   // SET-UP
   function automatic void setup_return_test();
     case (test_name)
@@ -589,6 +1032,14 @@
             for (int kind = 0; kind < NUM_FC_TYPES; kind++) partner_infinite[port][vc][kind] = 1'b1;
           end
         end
+      end
+      "bcast_all_down": begin
+        rx_pace[0] = 1'b0;
+        for (int port = 1; port < NUM_PORTS; port++) pme_answer[port] = 1'b1;
+      end
+      "bcast_flap_random": begin
+        rx_pace[0] = 1'b0;
+        for (int port = 1; port < NUM_PORTS; port++) train_cycles[port] = 0;
       end
       default: ;
     endcase
