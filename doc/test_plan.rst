@@ -440,6 +440,18 @@ bcast_link_return   port 0's partner sends broadcast vendor-defined messages
                     broadcast that arrives more than 4 cycles after the
                     report must, and so must a posted write from a peer
                     sent after the report
+bcast_stalled_flap  a broadcast from port 0 every 17 cycles, the first held
+                    at port 1, whose partner withholds VC0 posted credit or
+                    holds ``tx_ready`` low, while port 2's link goes down
+                    for 30 cycles; port 2 must be reported up 10 cycles
+                    after its return, no broadcast whose first beat came
+                    more than 4 cycles before it went down may leave there
+                    after the return, none routed while it was not
+                    reported up may reach it, each one more than 4 cycles
+                    after its report must reach it once, and every other
+                    port takes them in order; TC0 and TC4 (VC1), port 1
+                    released 300 cycles after the return, then TC0 with
+                    the release 1,000 cycles after it
 =================== ========================================================
 
 Egress buffer and matching cases
@@ -760,110 +772,122 @@ cannot tell on its own which TLP overflowed the credits. The link partner
 that sends a TLP past the switch's CREDITS_ALLOCATED tells the model so, and
 that TLP is then a certain Receiver Overflow.
 
-================ ==========================================================
-test             stimulus
-================ ==========================================================
-par_inject       an injection armed at each hop (crossbar input, crossbar
-                 output, egress port) and of each kind (header, first-beat
-                 payload, later-beat payload), on two ports each, with
-                 back-pressure in half of the cases; outcome at the pins,
-                 INJECT_ARM, counters, status, First Error Pointer and
-                 header log in function 0, FAULT, ``fault`` and ``irq``;
-                 after a header error the contained port's TLPs and a read
-                 are discarded while another port's reach the same egress,
-                 and its traffic flows after the release; hop and kind 3,
-                 and a counter write that clears both counters
-par_cut_through  a 512-byte write from an ingress idle in three cycles of
-                 four, with a header error injected at the crossbar output
-                 and then at the egress port after its first beat left the
-                 ingress; then twelve 512-byte writes from two ports to an
-                 egress whose partner gives credit for two
-par_contain      random traffic on every port with back-pressure; a header
-                 error contains port ``N-1`` and then port 1, their traffic
-                 runs on for 3,000 cycles, a configuration write of CONTAIN
-                 from the link must leave it set, and after the release the
-                 port's traffic flows for 3,000 cycles
-par_ram          a stored bit inverted in a later beat (data store cell),
-                 a first-beat payload lane and a header lane (head store)
-                 of a TLP held behind two others at an egress without
-                 credit, and in a later beat, a first-beat payload lane and
-                 a header lane of a TLP held in the egress buffer behind a
-                 TLP that its partner does not take
-aer_internal     internal errors made by first-beat injections: masked by
-                 default (status and Device Status set, FAULT set, no First
-                 Error Pointer, header log or UNCORR), FAULT held until an
-                 APB write clears it and not cleared from the link, ``irq``
-                 only with INT_ENABLE, First Error Pointer and header log
-                 once unmasked and held while the status bit is set, and
-                 Non-Fatal Error Detected with severity 0
-aer_log          Malformed TLP, Unsupported Request, Unexpected Completion,
-                 Receiver Overflow (one write sent past the VC1 header
-                 credit while the writes ahead of it wait for an egress
-                 with no VC1 credit) and Poisoned TLP Received, advisory and
-                 with its severity set, on functions 0 to ``N-1``; a second
-                 error while the First Error Pointer is valid, its status
-                 bit cleared and a new header logged, a masked error, the
-                 correctable status and mask, Device Status and Detected
-                 Parity Error; every AER field read after a hot reset and
-                 after a core reset
-err_msg          errors with each Device Control enable, SERR# Enable and
-                 URRE alone, a UR with its severity set, masked errors,
-                 errors of functions 1 and 2 with function 0's bridge
-                 control and command SERR# enables clear and set, bursts of
-                 12 and of 3 spaced errors, and ERR_COR, ERR_NONFATAL and
-                 ERR_FATAL received on a downstream port under eight
-                 combinations of the SERR# enables of both bridges
-intx             each virtual wire of each downstream port asserted and
-                 deasserted (the swizzle), two ports on one upstream wire, a
-                 link that goes down with wires asserted, INTx received on
-                 port 0, 60 random changes with pulses, and wires left
-                 asserted at the end
-pme_gather       PME_Turn_Off with every partner answering after 1 to 400
-                 cycles, with a port down, with a silent port whose link
-                 then goes down, with no downstream port up, a second
-                 PME_Turn_Off while the switch waits, and PME_TO_Ack sent
-                 while the switch does not wait and twice by one port
-par_local        a header error injected at the crossbar output on the UR
-                 completion of a read that port 1 sent to its own window,
-                 held on port 1's completion credit until the model knows
-                 it; the completion is dropped, counted and logged in
-                 function 0 with FAULT, and CONTAIN stays 0
-par_hot_reset    a header error contains port 1, then a hot reset, after
-                 which CONTAIN, the counter and FAULT still hold and port
-                 1's TLPs are discarded until the release; then a one-beat
-                 TLP with an injected header error and a hot reset 0 to 15
-                 cycles after its first beat, where INJECT_ARM, the
-                 counter, the CONTAIN bit and FAULT must show the error
-                 found, the injection still armed or the injection spent
-                 with nothing found; at least one error must be found
-par_count        256 first-beat payload injections at egress 1 in a row,
-                 the counter checked every 64; ``+PAR_COUNT=65540`` runs
-                 to the 0xFFFF saturation, about 1.6 million cycles, which
-                 CI does not run
-par_rearm        an injection at the crossbar input of port 1 replaced by
-                 one at egress 2 before any TLP passes; a TLP from port 1
-                 leaves good and the one to egress 2 leaves poisoned
-par_refused      an armed injection, then a write naming port 5 (hop 3 in
-                 the large build); INJECT_ARM reads 0 and INJECT_REFUSED 1,
-                 every port sends to every other with nothing injected, a
-                 write with INJECT_ARM low keeps INJECT_REFUSED and one that
-                 arms clears it
-pme_sample       port 3's link returns and a PME_Turn_Off's last beat is
-                 taken 4 or 3 cycles before port 3 is reported up (10
-                 cycles after its link leaves the down state), so only
-                 the answering ports are waited for, or 3 or 4 cycles
-                 after, so the silent port 3 is waited for until its link
-                 goes down; and a silent port that goes down 2 cycles
-                 after the last beat
-pme_owed         every downstream link down and no posted credit from port
-                 0's partner; N PME_Turn_Off each end their wait at once,
-                 and once 2N credits arrive exactly N - 1 PME_TO_Ack leave;
-                 N more PME_Turn_Off, each answered before the next, leave
-                 room for one answer; then with ``tx_ready`` of port 0 low one
-                 PME_Turn_Off whose answer is offered on ``tx_*``, and N
-                 more behind it, so that once ``tx_ready`` returns and 2N
-                 credits arrive exactly N PME_TO_Ack leave
-================ ==========================================================
+================== ==========================================================
+test               stimulus
+================== ==========================================================
+par_inject         an injection armed at each hop (crossbar input, crossbar
+                   output, egress port) and of each kind (header, first-beat
+                   payload, later-beat payload), on two ports each, with
+                   back-pressure in half of the cases; outcome at the pins,
+                   INJECT_ARM, counters, status, First Error Pointer and
+                   header log in function 0, FAULT, ``fault`` and ``irq``;
+                   after a header error the contained port's TLPs and a read
+                   are discarded while another port's reach the same egress,
+                   and its traffic flows after the release; hop and kind 3,
+                   and a counter write that clears both counters
+par_cut_through    a 512-byte write from an ingress idle in three cycles of
+                   four, with a header error injected at the crossbar output
+                   and then at the egress port after its first beat left the
+                   ingress; then twelve 512-byte writes from two ports to an
+                   egress whose partner gives credit for two
+par_contain        random traffic on every port with back-pressure; a header
+                   error contains port ``N-1`` and then port 1, their traffic
+                   runs on for 3,000 cycles, a configuration write of CONTAIN
+                   from the link must leave it set, and after the release the
+                   port's traffic flows for 3,000 cycles
+par_ram            a stored bit inverted in a later beat (data store cell),
+                   a first-beat payload lane and a header lane (head store)
+                   of a TLP held behind two others at an egress without
+                   credit, and in a later beat, a first-beat payload lane and
+                   a header lane of a TLP held in the egress buffer behind a
+                   TLP that its partner does not take
+aer_internal       internal errors made by first-beat injections: masked by
+                   default (status and Device Status set, FAULT set, no First
+                   Error Pointer, header log or UNCORR), FAULT held until an
+                   APB write clears it and not cleared from the link, ``irq``
+                   only with INT_ENABLE, First Error Pointer and header log
+                   once unmasked and held while the status bit is set, and
+                   Non-Fatal Error Detected with severity 0
+aer_log            Malformed TLP, Unsupported Request, Unexpected Completion,
+                   Receiver Overflow (one write sent past the VC1 header
+                   credit while the writes ahead of it wait for an egress
+                   with no VC1 credit) and Poisoned TLP Received, advisory and
+                   with its severity set, on functions 0 to ``N-1``; a second
+                   error while the First Error Pointer is valid, its status
+                   bit cleared and a new header logged, a masked error, the
+                   correctable status and mask, Device Status and Detected
+                   Parity Error; every AER field read after a hot reset and
+                   after a core reset
+err_msg            errors with each Device Control enable, SERR# Enable and
+                   URRE alone, a UR with its severity set, masked errors,
+                   errors of functions 1 and 2 with function 0's bridge
+                   control and command SERR# enables clear and set, bursts of
+                   12 and of 3 spaced errors, and ERR_COR, ERR_NONFATAL and
+                   ERR_FATAL received on a downstream port under eight
+                   combinations of the SERR# enables of both bridges
+intx               each virtual wire of each downstream port asserted and
+                   deasserted (the swizzle), two ports on one upstream wire, a
+                   link that goes down with wires asserted, INTx received on
+                   port 0, 60 random changes with pulses, and wires left
+                   asserted at the end
+pme_gather         PME_Turn_Off with every partner answering after 1 to 400
+                   cycles, with a port down, with a silent port whose link
+                   then goes down, with no downstream port up, a second
+                   PME_Turn_Off while the switch waits, and PME_TO_Ack sent
+                   while the switch does not wait and twice by one port
+par_local          a header error injected at the crossbar output on the UR
+                   completion of a read that port 1 sent to its own window,
+                   held on port 1's completion credit until the model knows
+                   it; the completion is dropped, counted and logged in
+                   function 0 with FAULT, and CONTAIN stays 0
+par_hot_reset      a header error contains port 1, then a hot reset, after
+                   which CONTAIN, the counter and FAULT still hold and port
+                   1's TLPs are discarded until the release; then a one-beat
+                   TLP with an injected header error and a hot reset 0 to 15
+                   cycles after its first beat, where INJECT_ARM, the
+                   counter, the CONTAIN bit and FAULT must show the error
+                   found, the injection still armed or the injection spent
+                   with nothing found; at least one error must be found
+par_count          256 first-beat payload injections at egress 1 in a row,
+                   the counter checked every 64; ``+PAR_COUNT=65540`` runs
+                   to the 0xFFFF saturation, about 1.6 million cycles, which
+                   CI does not run
+par_rearm          an injection at the crossbar input of port 1 replaced by
+                   one at egress 2 before any TLP passes; a TLP from port 1
+                   leaves good and the one to egress 2 leaves poisoned
+par_refused        an armed injection, then a write naming port 5 (hop 3 in
+                   the large build); INJECT_ARM reads 0 and INJECT_REFUSED 1,
+                   every port sends to every other with nothing injected, a
+                   write with INJECT_ARM low keeps INJECT_REFUSED and one that
+                   arms clears it
+pme_sample         port 3's link returns and a PME_Turn_Off's last beat is
+                   taken 4 or 3 cycles before port 3 is reported up (10
+                   cycles after its link leaves the down state), so only
+                   the answering ports are waited for, or 3 or 4 cycles
+                   after, so the silent port 3 is waited for until its link
+                   goes down; and a silent port that goes down 2 cycles
+                   after the last beat
+pme_owed           every downstream link down and no posted credit from port
+                   0's partner; N PME_Turn_Off each end their wait at once,
+                   and once 2N credits arrive exactly N - 1 PME_TO_Ack leave;
+                   N more PME_Turn_Off, each answered before the next, leave
+                   room for one answer; then with ``tx_ready`` of port 0 low one
+                   PME_Turn_Off whose answer is offered on ``tx_*``, and N
+                   more behind it, so that once ``tx_ready`` returns and 2N
+                   credits arrive exactly N PME_TO_Ack leave
+pme_turn_off_edge  PME_Turn_Off with its beat from 6 cycles before to 6
+                   cycles after a report rises (the last port's link
+                   returns, its answer held until the others have
+                   answered) and after one falls (silent port 1 goes
+                   down); the ports waited for are exactly those whose
+                   ``rx_fc_valid`` is high in the beat's cycle, one
+                   PME_TO_Ack must reach port 0, after the last of them
+                   has answered or gone down, and a waited-for port that
+                   cannot answer is taken down; the returning port gets a
+                   copy only within 4 cycles of its report or after it;
+                   then no downstream port up (answered within 256
+                   cycles) and port 1 alone with its answer held
+================== ==========================================================
 
 Received TLP and VC mapping cases
 ---------------------------------

@@ -2177,6 +2177,8 @@ module tb_tests
       "flush_tag_reuse": test_flush_tag_reuse();
       "bcast_all_down": test_bcast_all_down();
       "bcast_flap_random": test_bcast_flap_random();
+      "bcast_stalled_flap": test_bcast_stalled_flap();
+      "pme_turn_off_edge": test_pme_turn_off_edge();
       "cfg_poisoned_write": test_cfg_poisoned_write();
       "prefix_credits": test_prefix_credits();
       "ur_zero_length": test_ur_zero_length();

@@ -1055,6 +1055,235 @@
     wait_quiet(200);
   endtask
 
+  // REPORT EDGES
+  // Falling edges of link_state and rx_fc_valid as the rising edge samples them, and
+  // rx_fc_valid of every port over the last 4,096 cycles
+  localparam int HISTORY_CYCLES = 4096;
+
+  longint link_fell[NUM_PORTS];
+  longint report_fell[NUM_PORTS];
+  logic [NUM_PORTS-1:0] linked_before;
+  logic [NUM_PORTS-1:0] reported_before;
+  logic [NUM_PORTS-1:0] reported_history[HISTORY_CYCLES];
+
+  always @(posedge clk) note_report_edges();
+
+  function automatic void note_report_edges();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      bit linked;
+      bit reported;
+      linked = link_state[port] != LINK_DOWN;
+      reported = rx_fc_valid[port] === 1'b1;
+      if (linked_before[port] && !linked) link_fell[port] = cycle;
+      if (reported_before[port] && !reported) report_fell[port] = cycle;
+      linked_before[port] = linked;
+      reported_before[port] = reported;
+    end
+    reported_history[int'(cycle % HISTORY_CYCLES)] = rx_fc_valid;
+  endfunction
+
+  function automatic void report_edges_clear();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      link_fell[port]   = -1;
+      report_fell[port] = -1;
+    end
+  endfunction
+
+  // The ports whose rx_fc_valid was high in a recent cycle
+  function automatic logic [NUM_PORTS-1:0] reported_in(input longint when);
+    if (when < 0 || cycle - when >= HISTORY_CYCLES - 1) begin
+      tb_error($sformatf("rx_fc_valid of cycle %0d is no longer kept", when));
+      return '0;
+    end
+    return reported_history[int'(when % HISTORY_CYCLES)];
+  endfunction
+
+  // BROADCASTS BEHIND A STALLED PORT WHILE ANOTHER FLAPS
+  localparam int STALL_PORT = 1;  // its partner takes no broadcast until released
+  localparam int FLAP_PORT = 2;
+  localparam int BCAST_SPACING = 17;
+  localparam int FLAP_CYCLES = 30;
+  localparam int ROUTE_FLUX = 4;  // a lookup this close to a report change may see either state
+
+  tlp_t stall_sent[$];  // broadcasts of a phase in the order sent
+  longint stall_sop[$];  // cycle of each one's first beat at port 0's pins
+  bit stall_sending;
+  bit stall_watching;
+  int stall_senders;
+
+  // One broadcast every BCAST_SPACING cycles until stall_sending drops
+  task automatic stall_sender(input int phase, input int tc);
+    int index;
+    index = 0;
+    stall_senders++;
+    while (stall_sending) begin
+      tlp_t message;
+      message = make_vendor_msg(ROUTE_BROADCAST, 0, 1, own_id(0, phase), index, tc);
+      send(0, message);
+      stall_sent.push_back(message);
+      index++;
+      repeat (BCAST_SPACING) @(negedge clk);
+    end
+    stall_senders--;
+  endtask
+
+  // Port 0 sends nothing but the phase's broadcasts, so its sops come in their order
+  task automatic stall_sop_watch();
+    longint seen;
+    seen = rx_last_sop[0];
+    while (stall_watching) begin
+      @(negedge clk);
+      if (rx_last_sop[0] != seen) begin
+        seen = rx_last_sop[0];
+        stall_sop.push_back(seen);
+      end
+    end
+  endtask
+
+  // Copies of a broadcast that left at port from a cycle on. An int index of a per-port
+  // array leaves its upper bits unread.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic int copies_at(input int port, input tlp_t sent, input longint from);
+    int count;
+    count = 0;
+    for (int index = 0; index < tx_log[port].size(); index++) begin
+      if (same_tlp(tx_log[port][index], sent) && tx_log[port][index].sop_cycle >= from) count++;
+    end
+    return count;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  task automatic stall_flap_check(input string what, input longint fell, input longint returned,
+                                  input longint reported);
+    int ahead;
+    int skipped;
+    int behind;
+    if (stall_sop.size() != stall_sent.size()) begin
+      tb_error($sformatf("%s: %0d broadcasts sent, %0d first beats seen at port 0", what, stall_sent.size(),
+                         stall_sop.size()));
+      return;
+    end
+    ahead = 0;
+    skipped = 0;
+    behind = 0;
+    foreach (stall_sent[index]) begin
+      longint sop;
+      int copies;
+      int late;
+      sop = stall_sop[index];
+      copies = copies_at(FLAP_PORT, stall_sent[index], 0);
+      late = copies_at(FLAP_PORT, stall_sent[index], returned);
+      if (sop < fell - ROUTE_FLUX) begin
+        ahead++;
+        if (late != 0) begin
+          tb_error($sformatf(
+                   "%s: broadcast %0d, first beat in cycle %0d, before port %0d went down in cycle %0d, left there after its return in cycle %0d",
+                   what, index, sop, FLAP_PORT, fell, returned));
+        end
+      end else if (sop > fell + 1 + ROUTE_FLUX && sop < reported - ROUTE_FLUX) begin
+        skipped++;
+        if (copies != 0) begin
+          tb_error($sformatf(
+                   "%s: broadcast %0d, first beat in cycle %0d, while port %0d was not reported up (%0d to %0d), left there",
+                   what, index, sop, FLAP_PORT, fell, reported));
+        end
+      end else if (sop > reported + ROUTE_FLUX) begin
+        behind++;
+        if (copies != 1) begin
+          tb_error($sformatf(
+                   "%s: broadcast %0d, first beat in cycle %0d, after port %0d was reported up in cycle %0d, left there %0d times",
+                   what, index, sop, FLAP_PORT, reported, copies));
+        end
+      end
+    end
+    $display("[%0d] %s: %0d broadcasts before port %0d went down, %0d while it was not reported up, %0d after its report",
+             cycle, what, ahead, FLAP_PORT, skipped, behind);
+    if (ahead == 0 || behind == 0) begin
+      tb_error($sformatf("%s: the phase needs broadcasts both before the link went down and after the report", what));
+    end
+
+    // Every other port takes every broadcast, in the order sent
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      if (port == FLAP_PORT) continue;
+      expect_order(port, stall_sent, $sformatf("%s, port %0d", what, port));
+    end
+  endtask
+
+  // Port STALL_PORT holds the first broadcast while FLAP_PORT goes down once down_after
+  // of them have been taken, and it is released release_after cycles after the return.
+  // The broadcasts go on until the release.
+  task automatic stall_flap_phase(input int phase, input int tc, input bit by_credit, input int down_after,
+                                  input int release_after);
+    string what;
+    longint start;
+    longint fell;
+    longint returned;
+    longint reported;
+    what = $sformatf("phase %0d (TC%0d, port %0d %s)", phase, tc, STALL_PORT,
+                     by_credit ? "without posted credit" : "with tx_ready low");
+    note_phase(what);
+    stall_sent.delete();
+    stall_sop.delete();
+    if (!by_credit) tx_ready_pct[STALL_PORT] = 0;
+    stall_sending  = 1'b1;
+    stall_watching = 1'b1;
+    fork
+      stall_sender(phase, tc);
+      stall_sop_watch();
+    join_none
+
+    // The flap
+    start = cycle;
+    while (stall_sop.size() < down_after && cycle - start < 2000) @(negedge clk);
+    repeat (8) @(negedge clk);
+    link_drop(FLAP_PORT);
+    repeat (FLAP_CYCLES) @(negedge clk);
+    link_hold_down[FLAP_PORT] = 1'b0;
+    start = cycle;
+    while (rx_fc_valid[FLAP_PORT] !== 1'b1 && cycle - start < 2048) @(negedge clk);
+    @(negedge clk);
+    fell = link_fell[FLAP_PORT];
+    returned = link_return[FLAP_PORT];
+    if (rx_fc_valid[FLAP_PORT] !== 1'b1) begin
+      tb_error($sformatf("%s: port %0d not reported up 2,048 cycles after its link returned in cycle %0d", what,
+                         FLAP_PORT, returned));
+      reported = cycle;
+    end else begin
+      reported = first_up_cycle[FLAP_PORT];
+      if (reported != returned + REPORT_CYCLES) begin
+        tb_error($sformatf(
+                 "%s: port %0d link_state left 0 in cycle %0d, rx_fc_valid rose in cycle %0d, with nothing held for it",
+                 what, FLAP_PORT, returned, reported));
+      end
+    end
+    $display("[%0d] %s: port %0d link_state 0 from cycle %0d to %0d, reported up in cycle %0d", cycle, what,
+             FLAP_PORT, fell, returned, reported);
+
+    // Release
+    // Release. The grant covers exactly the phase's broadcasts, so the next phase stalls
+    // again, and stays far below half the counter's range.
+    while (cycle < returned + release_after) @(negedge clk);
+    stall_sending = 1'b0;
+    while (stall_senders != 0) @(negedge clk);
+    if (by_credit) partner_grant[STALL_PORT][0][FC_PH] += stall_sent.size();
+    else tx_ready_pct[STALL_PORT] = 100;
+    start = cycle;
+    while ((rx_queue[0].size() != 0 || rx_busy[0]) && cycle - start < 5000) @(negedge clk);
+    repeat (4) @(negedge clk);
+    stall_watching = 1'b0;
+    wait_quiet();
+    stall_flap_check(what, fell, returned, reported);
+  endtask
+
+  task automatic test_bcast_stalled_flap();
+    tx_log_enable = 1'b1;
+    stall_senders = 0;
+    report_edges_clear();
+    stall_flap_phase(0, 0, 1'b1, 3, 300);
+    stall_flap_phase(1, 4, 1'b0, 1, 300);
+    stall_flap_phase(2, 0, 1'b1, 3, 1000);
+  endtask
+
   // Partner credits of the flush tests, taken at link up
   function automatic void setup_flush_test();
     case (test_name)
@@ -1069,6 +1298,12 @@
         train_cycles[1] = 6;
       end
       "flush_return", "flush_stall": train_cycles[1] = 6;
+      // No VC0 posted credit at the stalled port until the test grants it
+      "bcast_stalled_flap": begin
+        partner_credit[STALL_PORT][0][FC_PH] = 0;
+        credit_hold[STALL_PORT] = 1'b1;
+        train_cycles[FLAP_PORT] = 0;
+      end
       // B keeps the reads queued, A takes no completion until the test grants it
       "flush_isolate": begin
         partner_credit[DOWN_PORT][0][FC_NPH] = 0;

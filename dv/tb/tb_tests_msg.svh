@@ -705,3 +705,294 @@
     wake_all();
     settle_messages("pme_owed end");
   endtask
+
+  // PME TURN-OFF EDGE: the PME_Turn_Off's beat at each offset around a port's report
+  // rising or falling. The ports waited for are those whose rx_fc_valid is high in the
+  // cycle of the beat.
+  localparam int EDGE_SPAN = 6;
+  localparam int EDGE_SETTLE = 300;  // for the answers that are due to leave
+  localparam int EDGE_AT_ONCE = 256;  // the local sink's latency bound
+
+  longint edge_offs[NUM_PORTS];
+  longint edge_answers[NUM_PORTS];
+  int edge_earlier;
+  int edge_log_start;
+
+  function automatic void edge_mark();
+    for (int port = 0; port < NUM_PORTS; port++) begin
+      edge_offs[port] = pme_turn_offs[port];
+      edge_answers[port] = pme_acks_sent[port];
+    end
+    edge_earlier = acks_upstream();
+    edge_log_start = tx_log[0].size();
+  endfunction
+
+  // An int index of a per-port array leaves its upper bits unread
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic bit edge_copy(input int port);
+    return pme_turn_offs[port] > edge_offs[port];
+  endfunction
+
+  function automatic bit edge_answered(input int port);
+    return pme_acks_sent[port] > edge_answers[port];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A port waited for is done once it has answered or stopped being reported up
+  function automatic bit edge_done(input int port, input longint taken);
+    return edge_answered(port) || report_fell[port] > taken;
+  endfunction
+
+  // The earlier of its answer's last beat and its first cycle not reported up
+  function automatic longint edge_end(input int port, input longint taken);
+    longint ended;
+    ended = -1;
+    if (edge_answered(port)) ended = pme_last_ack[port];
+    if (report_fell[port] > taken && (ended < 0 || report_fell[port] < ended)) ended = report_fell[port];
+    return ended;
+  endfunction
+
+  // First beat of the first PME_TO_Ack at port 0 since the mark, or -1
+  function automatic longint edge_ack_sop();
+    for (int index = edge_log_start; index < tx_log[0].size(); index++) begin
+      tlp_t seen;
+      seen = tx_log[0][index];
+      if (!seen.nullify && is_msg(seen) && msg_code_of(seen) == MSG_PME_TO_ACK) return seen.sop_cycle;
+    end
+    return -1;
+  endfunction
+
+  function automatic void edge_expect(input string what, input int expected);
+    if (acks_upstream() - edge_earlier != expected) begin
+      tb_error($sformatf("%s: %0d PME_TO_Ack at port 0, expected %0d", what, acks_upstream() - edge_earlier,
+                         expected));
+    end
+  endfunction
+
+  // The partners waited for answer, the held one last, and those that cannot answer
+  // go down. Exactly one PME_TO_Ack must reach port 0, after the last of them.
+  task automatic edge_check(input string what, input longint taken, input int held);
+    logic [NUM_PORTS-1:0] waited;
+    bit [NUM_PORTS-1:0] dropped;
+    bit pending;
+    longint start;
+    longint last_end;
+    longint ack_sop;
+    waited = reported_in(taken);
+    waited[0] = 1'b0;
+
+    // Answers of the partners that are not held back
+    start = cycle;
+    do begin
+      @(negedge clk);
+      pending = 1'b0;
+      for (int port = 1; port < NUM_PORTS; port++) begin
+        if (waited[port] && port != held && pme_answer[port] && !edge_done(port, taken)) pending = 1'b1;
+      end
+    end while (pending && cycle - start < 2000);
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      if (waited[port] && port != held && pme_answer[port] && !edge_done(port, taken)) begin
+        tb_error($sformatf("%s: port %0d, reported up at the PME_Turn_Off, %s", what, port,
+                           edge_copy(port) ? "never answered" : "got no copy of it"));
+      end
+    end
+    repeat (EDGE_SETTLE) @(negedge clk);
+    pending = 1'b0;
+    for (int port = 1; port < NUM_PORTS; port++) if (waited[port] && !edge_done(port, taken)) pending = 1'b1;
+    edge_expect($sformatf("%s, ports waited for %b, after the answers", what, waited), pending ? 0 : 1);
+
+    // The held answer
+    if (held >= 0) begin
+      rx_hold[held] = 1'b0;
+      repeat (EDGE_SETTLE) @(negedge clk);
+      pending = 1'b0;
+      for (int port = 1; port < NUM_PORTS; port++) if (waited[port] && !edge_done(port, taken)) pending = 1'b1;
+      edge_expect($sformatf("%s, after port %0d %s", what, held, edge_copy(held) ? "answered" : "got no copy"),
+                  pending ? 0 : 1);
+    end
+
+    // Ports still waited for answer by going down
+    dropped = '0;
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      if (waited[port] && !edge_done(port, taken)) begin
+        dropped[port] = 1'b1;
+        link_hold_down[port] = 1'b1;
+      end
+    end
+    if (dropped != '0) begin
+      for (int port = 1; port < NUM_PORTS; port++) if (dropped[port]) wait_link(port, LINK_DOWN);
+      repeat (EDGE_SETTLE) @(negedge clk);
+      edge_expect($sformatf("%s, after ports %b went down", what, dropped), 1);
+    end
+
+    last_end = -1;
+    for (int port = 1; port < NUM_PORTS; port++) begin
+      if (waited[port] && edge_end(port, taken) > last_end) last_end = edge_end(port, taken);
+    end
+    ack_sop = edge_ack_sop();
+    if (ack_sop >= 0 && ack_sop <= last_end) begin
+      tb_error($sformatf("%s: PME_TO_Ack began at port 0 in cycle %0d, the last port waited for was done in %0d",
+                         what, ack_sop, last_end));
+    end
+    $display("[%0d] %s: beat in cycle %0d, ports waited for %b, last done in %0d, PME_TO_Ack in %0d", cycle, what,
+             taken, waited, last_end, ack_sop);
+    for (int port = 1; port < NUM_PORTS; port++) if (dropped[port]) link_hold_down[port] = 1'b0;
+    for (int port = 1; port < NUM_PORTS; port++) if (dropped[port]) wait_link(port, LINK_L0);
+  endtask
+
+  // The port's link returns and its answer is held until the others have answered. The
+  // offset is counted from the report that the specification gives, 10 cycles after the
+  // return, and shift moves the beat to reach it.
+  task automatic edge_rise_round(input int port, input int offset, input int shift, output int seen);
+    string what;
+    longint up;
+    longint taken;
+    longint reported;
+    longint start;
+    what = $sformatf("beat %0d cycles from port %0d's report rising", offset, port);
+    for (int other = 1; other < NUM_PORTS; other++) pme_answer[other] = 1'b1;
+    rx_hold[port] = 1'b1;
+    link_hold_down[port] = 1'b1;
+    wait_link(port, LINK_DOWN);
+    repeat (50) @(negedge clk);
+    link_hold_down[port] = 1'b0;
+    while (link_state[port] == LINK_DOWN) @(negedge clk);
+    up = cycle;
+    edge_mark();
+    turn_off_at(up + REPORT_AFTER_LINK + offset + shift, taken);
+    start = cycle;
+    while (rx_fc_valid[port] !== 1'b1 && cycle - start < 2048) @(negedge clk);
+    @(negedge clk);
+    reported = first_up_cycle[port];
+    if (rx_fc_valid[port] !== 1'b1 || reported != link_return[port] + REPORT_AFTER_LINK) begin
+      tb_error($sformatf("%s: link_state left 0 in cycle %0d, rx_fc_valid rose in cycle %0d", what,
+                         link_return[port], (rx_fc_valid[port] === 1'b1) ? reported : -1));
+    end
+    seen = int'(taken - link_return[port] - REPORT_AFTER_LINK);
+    edge_check($sformatf("%s (seen %0d)", what, seen), taken, port);
+
+    // A broadcast this far from the report is routed by the state on either side
+    if (seen < -ROUTE_FLUX && edge_copy(port)) begin
+      tb_error($sformatf("%s: port %0d got a copy, its report came %0d cycles after the beat", what, port, -seen));
+    end
+    if (seen > ROUTE_FLUX && !edge_copy(port)) begin
+      tb_error($sformatf("%s: port %0d got no copy, its report came %0d cycles before the beat", what, port, seen));
+    end
+    settle_messages(what);
+  endtask
+
+  // Set at a rising edge, so that the partner's next step sees it whatever the order of events
+  /* verilator lint_off UNUSEDSIGNAL */
+  task automatic drop_link_at(input int port, input longint due);
+    do @(posedge clk); while (cycle < due);
+    link_hold_down[port] = 1'b1;
+  endtask
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // A silent port's link goes down; lag is from the drop to its first cycle not reported up
+  task automatic edge_fall_round(input int port, input int offset, input longint lag, output int seen);
+    string what;
+    longint due;
+    longint taken;
+    longint start;
+    what = $sformatf("beat %0d cycles from port %0d's report falling", offset, port);
+    for (int other = 1; other < NUM_PORTS; other++) pme_answer[other] = other != port;
+    due = cycle + 20;
+    edge_mark();
+    fork
+      drop_link_at(port, due);
+    join_none
+    turn_off_at(due + lag + offset, taken);
+    start = cycle;
+    while (report_fell[port] < due && cycle - start < 2048) @(negedge clk);
+    if (report_fell[port] < due) tb_error($sformatf("%s: rx_fc_valid of port %0d never fell", what, port));
+    seen = int'(taken - report_fell[port]);
+    edge_check($sformatf("%s (seen %0d)", what, seen), taken, -1);
+    link_hold_down[port] = 1'b0;
+    wait_link(port, LINK_L0);
+    settle_messages(what);
+  endtask
+
+  // Every downstream port but those in up held down
+  task automatic edge_only_up(input bit [NUM_PORTS-1:0] up, input string what, input int held);
+    longint taken;
+    longint ack_sop;
+    note_phase(what);
+    for (int port = 1; port < NUM_PORTS; port++) link_hold_down[port] = !up[port];
+    for (int port = 1; port < NUM_PORTS; port++) if (!up[port]) wait_link(port, LINK_DOWN);
+    for (int port = 1; port < NUM_PORTS; port++) pme_answer[port] = 1'b1;
+    repeat (50) @(negedge clk);
+    if (held >= 0) rx_hold[held] = 1'b1;
+    edge_mark();
+    turn_off_at(cycle + 4, taken);
+    edge_check(what, taken, held);
+    ack_sop = edge_ack_sop();
+    if (up == '0 && (ack_sop < 0 || ack_sop - taken > EDGE_AT_ONCE)) begin
+      tb_error($sformatf("%s: PME_TO_Ack in cycle %0d for the beat in cycle %0d, not at once", what, ack_sop, taken));
+    end
+    for (int port = 1; port < NUM_PORTS; port++) link_hold_down[port] = 1'b0;
+    for (int port = 1; port < NUM_PORTS; port++) wait_link(port, LINK_L0);
+    settle_messages(what);
+  endtask
+
+  task automatic test_pme_turn_off_edge();
+    bit [2*EDGE_SPAN:0] rise_seen;
+    bit [2*EDGE_SPAN:0] fall_seen;
+    int rising;
+    int falling;
+    int seen;
+    int offset;
+    int shift;
+    int rounds;
+    longint due;
+    longint lag;
+    rising = NUM_PORTS - 1;
+    falling = 1;
+    rise_seen = '0;
+    fall_seen = '0;
+    tx_log_enable = 1'b1;
+    report_edges_clear();
+    for (int port = 1; port < NUM_PORTS; port++) pme_answer_max[port] = 20;
+
+    // The beat can land a cycle off the one asked for, so each offset is tried until
+    // it is seen, moving the later requests by the miss
+    note_phase("report rising");
+    offset = -EDGE_SPAN;
+    shift = 0;
+    rounds = 0;
+    while (offset <= EDGE_SPAN && rounds < 3 * EDGE_SPAN) begin
+      edge_rise_round(rising, offset, shift, seen);
+      rounds++;
+      if (seen >= -EDGE_SPAN && seen <= EDGE_SPAN) rise_seen[seen+EDGE_SPAN] = 1'b1;
+      shift += offset - seen;
+      while (offset <= EDGE_SPAN && rise_seen[offset+EDGE_SPAN]) offset++;
+    end
+
+    // The drop's lag is measured once
+    note_phase("report falling");
+    due = cycle + 20;
+    fork
+      drop_link_at(falling, due);
+    join_none
+    while (report_fell[falling] < due) @(negedge clk);
+    lag = report_fell[falling] - due;
+    link_hold_down[falling] = 1'b0;
+    wait_link(falling, LINK_L0);
+    repeat (100) @(negedge clk);
+    offset = -EDGE_SPAN;
+    rounds = 0;
+    while (offset <= EDGE_SPAN && rounds < 3 * EDGE_SPAN) begin
+      edge_fall_round(falling, offset, lag, seen);
+      rounds++;
+      if (seen >= -EDGE_SPAN && seen <= EDGE_SPAN) fall_seen[seen+EDGE_SPAN] = 1'b1;
+      lag += offset - seen;
+      while (offset <= EDGE_SPAN && fall_seen[offset+EDGE_SPAN]) offset++;
+    end
+    if (rise_seen != '1 || fall_seen != '1) begin
+      tb_error($sformatf("offsets -%0d to %0d not all covered: rising %b, falling %b", EDGE_SPAN, EDGE_SPAN,
+                         rise_seen, fall_seen));
+    end
+
+    edge_only_up('0, "no downstream port up", -1);
+    edge_only_up(NUM_PORTS'(2), "only port 1 up, its answer held", 1);
+  endtask
