@@ -30,6 +30,8 @@ module formal_ord_tc
     input logic             kill_req,
     input logic [IDX_W-1:0] kill_slot,
     input logic [ENTRIES-1:0] stored_in,
+    input logic             pop_hold,         // a self pop holds the VC, at any time
+    input logic [NUM_EGRESS-1:0] targets_in,  // downstream ports that a new head broadcast goes to
 
     // EGRESS CREDITS AND SCHEDULES
     input logic [NUM_CLS-1:0]             hdr_ok    [NUM_EGRESS],
@@ -112,8 +114,9 @@ module formal_ord_tc
   logic      deq_bcast;
 
   // BROADCAST QUEUE MODEL
-  // Two broadcasts at most, each copied to every downstream port. A copy is sent only after the
-  // unit has offered it, and the broadcast retires with its last copy.
+  // Two broadcasts at most, each copied to any set of downstream ports. A copy is sent only after
+  // the unit has offered it, and the broadcast retires with its last copy. A broadcast with no
+  // copy to send is popped unsent and reported on the egress of the upstream port.
   localparam logic [NUM_EGRESS-1:0] TARGETS = NUM_EGRESS'((1 << NUM_PORTS) - 2);
 
   logic [           1:0] bcast_count;
@@ -124,6 +127,9 @@ module formal_ord_tc
   logic                  bcast_valid;
   cps_desc_t             bcast_desc;
   logic [    PORT_W-1:0] copy_egress;
+  logic                  bcast_copy;
+  logic                  bcast_drop;
+  logic [    PORT_W-1:0] deq_egress;
   logic                  bcast_retire;
   logic                  room;
 
@@ -143,11 +149,14 @@ module formal_ord_tc
 
   assign deq_table = rst_n && deq_req && !deq_copy && queued[deq_slot] && entry_head[deq_slot]
       && (deq_kill ? killed[deq_slot] : offered[deq_slot]);
-  assign deq_bcast = rst_n && deq_req && deq_copy && bcast_valid && bcast_pending[copy_egress]
+  assign bcast_copy = rst_n && deq_req && deq_copy && bcast_valid && bcast_pending[copy_egress]
       && bcast_offered[copy_egress];
+  assign bcast_drop = rst_n && deq_req && deq_copy && bcast_valid && bcast_pending == '0;
+  assign deq_bcast = bcast_copy || bcast_drop;
   assign deq_valid = deq_table || deq_bcast;
-  assign deq_killed = deq_table && deq_kill;
-  assign bcast_retire = deq_bcast && (bcast_pending & ~(NUM_EGRESS'(1) << copy_egress)) == '0;
+  assign deq_killed = (deq_table && deq_kill) || bcast_drop;
+  assign deq_egress = bcast_drop ? '0 : bcast_copy ? copy_egress : PORT_W'(slot_egress[deq_slot]) + PORT_W'(1);
+  assign bcast_retire = bcast_drop || (bcast_copy && (bcast_pending & ~(NUM_EGRESS'(1) << copy_egress)) == '0);
 
   logic elig[NUM_EGRESS][NUM_CLS];
 
@@ -162,20 +171,20 @@ module formal_ord_tc
       for (int e = 0; e < NUM_EGRESS; e++) begin
         if (elig[e][CLS_P] && u_tc.offer_bcast_q[e][CLS_P]) bcast_offered[e] <= 1'b1;
       end
-      if (deq_bcast) begin
+      if (bcast_copy) begin
         bcast_pending[copy_egress] <= 1'b0;
       end
       if (bcast_retire) begin
         bcast_tc[0]      <= bcast_tc[1];
         bcast_credits[0] <= bcast_credits[1];
-        bcast_pending    <= bcast_count == 2'd2 ? TARGETS : '0;
+        bcast_pending    <= bcast_count == 2'd2 ? TARGETS & targets_in : '0;
         bcast_offered    <= '0;
       end
       if (enq_queue) begin
         if (bcast_count == '0 || (bcast_count == 2'd1 && bcast_retire)) begin
           bcast_tc[0]      <= enq_tc;
           bcast_credits[0] <= enq_credits;
-          bcast_pending    <= TARGETS;
+          bcast_pending    <= TARGETS & targets_in;
           bcast_offered    <= '0;
         end else begin
           bcast_tc[1]      <= enq_tc;
@@ -247,10 +256,11 @@ module formal_ord_tc
       .enq_desc     (enq_desc),
       .deq_valid    (deq_valid),
       .deq_entry    (HEAD_IDX_W'(deq_slot)),
-      .deq_egress   (deq_bcast ? copy_egress : PORT_W'(slot_egress[deq_slot]) + PORT_W'(1)),
+      .deq_egress   (deq_egress),
       .deq_cls      (deq_bcast ? CLS_P : slot_cls[deq_slot]),
       .deq_bcast    (deq_bcast),
       .deq_killed   (deq_killed),
+      .pop_hold     (pop_hold),
       .entry_head   (entry_head),
       .entry_desc   (entry_desc),
       .entry_stored (stored_in),
@@ -278,10 +288,11 @@ module formal_ord_tc
       .enq_desc      (enq_desc),
       .deq_valid     (deq_valid),
       .deq_entry     (HEAD_IDX_W'(deq_slot)),
-      .deq_egress    (deq_bcast ? copy_egress : PORT_W'(slot_egress[deq_slot]) + PORT_W'(1)),
+      .deq_egress    (deq_egress),
       .deq_cls       (deq_bcast ? CLS_P : slot_cls[deq_slot]),
       .deq_bcast     (deq_bcast),
       .deq_killed    (deq_killed),
+      .pop_hold      (u_tc.pop_hold_q),
       .entry_head    (entry_head),
       .entry_desc    (entry_desc),
       .bcast_pending (bcast_pending),

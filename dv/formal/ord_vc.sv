@@ -23,6 +23,9 @@ module formal_ord_vc
     input logic deq_pick_egress,
     input cls_e deq_pick_cls,
 
+    // SELF POP HOLD, at any time
+    input logic pop_hold,
+
     // EGRESS CREDITS PER LINK VC
     input logic [    NUM_TC-1:0]                          tc_vc1,
     input logic [NUM_EGRESS-1:0]                          vc1_en,
@@ -144,6 +147,7 @@ module formal_ord_vc
       .deq_cls      (deq_pick_cls),
       .deq_bcast    (1'b0),
       .deq_killed   (1'b0),
+      .pop_hold     (pop_hold),
       .head_valid   (head_valid),
       .head_entry   (head_entry),
       .head_desc    (head_desc),

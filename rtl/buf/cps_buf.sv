@@ -17,6 +17,20 @@ module cps_buf
 
   logic [NUM_VC-1:0][NUM_EGRESS-1:0] vc_queued;
 
+  // Copies of a broadcast go to the downstream ports, never back to this one
+  function automatic logic [NUM_EGRESS-1:0] downstream();
+    logic [NUM_EGRESS-1:0] ports;
+    ports = '0;
+    for (int egress = 1; egress < NUM_PORTS; egress++) begin
+      if (egress != PORT) begin
+        ports[egress] = 1'b1;
+      end
+    end
+    return ports;
+  endfunction
+
+  localparam logic [NUM_EGRESS-1:0] DOWNSTREAM = downstream();
+
   // FLUSHED EGRESSES
   // Non-posted requests to a port that is not reported up leave their queues for the UR set.
   logic [NUM_EGRESS-1:0] flush_q;
@@ -27,6 +41,42 @@ module cps_buf
     end else begin
       flush_q <= {1'b0, ~port_up};  // the local port is never flushed
     end
+  end
+
+  // BROADCAST TARGETS
+  // The route stage of a sop beat is the cycle before its write here, so flush_q holds the reports
+  // that the route stage saw. A broadcast goes to the downstream ports up then and still up now.
+  // A multi-beat broadcast keeps its set from the sop until it is linked at its eop, and loses a
+  // port as soon as that port is not reported up.
+  logic [NUM_EGRESS-1:0] up_mask;
+  logic [NUM_EGRESS-1:0] enq_targets;
+  logic [NUM_EGRESS-1:0] receipt_targets;
+
+  assign up_mask = DOWNSTREAM & {1'b0, port_up};
+
+  if (PORT == 0) begin : g_targets
+    logic                  sop_in;
+    logic [NUM_EGRESS-1:0] route_targets;
+    logic [NUM_EGRESS-1:0] receipt_targets_q;
+
+    assign sop_in = ing.wr_valid && ing.wr_beat.sop;
+    assign route_targets = up_mask & ~flush_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        receipt_targets_q <= '0;
+      end else if (sop_in) begin
+        receipt_targets_q <= ing.wr_desc.bcast ? route_targets : '0;
+      end else begin
+        receipt_targets_q <= receipt_targets_q & up_mask;
+      end
+    end
+
+    assign enq_targets     = sop_in ? route_targets : receipt_targets_q & up_mask;
+    assign receipt_targets = receipt_targets_q;
+  end else begin : g_no_targets
+    assign enq_targets     = DOWNSTREAM;
+    assign receipt_targets = DOWNSTREAM;
   end
 
   // UR SET
@@ -96,6 +146,8 @@ module cps_buf
         .clk          (clk),
         .rst_n        (rst_n),
         .flush        (flush_q),
+        .enq_targets  (enq_targets),
+        .up_mask      (up_mask),
         .wr_valid     (wr_valid),
         .wr_beat      (ing.wr_beat),
         .wr_desc      (ing.wr_desc),
@@ -114,6 +166,7 @@ module cps_buf
         .deq_tc       (voq.deq_tc[vc]),
         .deq_bcast    (voq.deq_bcast[vc]),
         .deq_killed   (voq.deq_killed[vc]),
+        .pop_hold     (voq.pop_hold[vc]),
         .head_valid   (head_valid),
         .head_entry   (head_entry),
         .head_desc    (head_desc),
@@ -219,8 +272,8 @@ module cps_buf
   end
 
   // TLP BEING RECEIVED
-  // A store-and-forward TLP is linked only at its eop, so the egress it was routed to is
-  // reported from its sop on.
+  // A store-and-forward TLP is linked only at its eop, so the egress it was routed to, or the
+  // target set of a broadcast, is reported from its sop on.
   logic                  receiving_q;
   logic                  receiving_bcast_q;
   logic [    PORT_W-1:0] receiving_egress_q;
@@ -245,7 +298,7 @@ module cps_buf
 
   always_comb begin
     for (int egress = 0; egress < NUM_EGRESS; egress++) begin
-      receiving_to[egress] = receiving_q && (receiving_bcast_q ? egress != 0 && egress != PORT && egress < NUM_PORTS
+      receiving_to[egress] = receiving_q && (receiving_bcast_q ? receipt_targets[egress]
                                                                   : receiving_egress_q == PORT_W'(egress));
     end
   end

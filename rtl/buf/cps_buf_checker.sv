@@ -2,6 +2,7 @@
 module cps_buf_checker
   import cps_pkg::*;
 #(
+    parameter  int PORT       = 0,
     parameter  int ENTRIES    = HEAD_ENTRIES_VC0,
     parameter  int CELLS      = DATA_CELLS_VC0,
     parameter  int SPARES     = SPARE_TLPS_VC0,
@@ -100,6 +101,21 @@ module cps_buf_checker
     input logic                  pop_deep,
     input logic [   ENTRY_W-1:0] pop_second,
     input logic [   ENTRY_W-1:0] pop_link,
+
+    // BROADCAST TARGETS AND SELF POPS
+    input logic [NUM_EGRESS-1:0] up_mask,
+    input logic [   ENTRY_W-1:0] enq_entry,
+    input logic                  bcast_loaded,
+    input logic [   ENTRY_W-1:0] bcast_entry,
+    input logic                  bcast_stored,
+    input logic [NUM_EGRESS-1:0] entry_targets [ENTRIES],
+    input logic                  deq_valid,
+    input logic                  deq_bcast,
+    input logic [    PORT_W-1:0] deq_egress,
+    input logic                  self_found,
+    input logic                  voq_kill_valid,
+    input logic                  release_take,
+    input logic                  pop_hold,
 
     // STREAM
     input logic                 pop_valid,
@@ -437,6 +453,133 @@ module cps_buf_checker
   a_kill_without_accept :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) deq_killed |-> !acc_valid)
   else $error("cps_buf: self pop in a cycle with an accept");
+
+  // ONE POP A CYCLE
+  // An accept, a self pop and a move into the UR set exclude each other, and the walker takes
+  // one job at a time.
+  a_one_pop :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) $onehot0({acc_valid, voq_kill_valid, move_valid}))
+  else $error("cps_buf: two pops of one VC in a cycle");
+
+  a_one_walk :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(voq_kill_valid && release_take))
+  else $error("cps_buf: a self pop and a UR release take the walker in one cycle");
+
+  // SELF POP HOLD
+  // The hold rises once a self pop has waited POP_WAIT cycles in a row behind accepts. The
+  // ordering unit registers it and clears the eligibility it loads next, so the last grant is
+  // made from eligibility loaded in the cycle of the rise, and its accept arrives two cycles
+  // later. No accept comes from the third cycle of the hold, and the self pop goes then at the
+  // latest, so the hold is never high for more than four cycles in a row.
+  localparam int POP_WAIT = 8;
+  localparam int HOLD_CYCLES = 4;
+
+  int blocked_run;
+  int hold_run;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      blocked_run <= 0;
+      hold_run    <= 0;
+    end else begin
+      blocked_run <= self_found && acc_valid ? blocked_run + 1 : 0;
+      hold_run    <= pop_hold ? hold_run + 1 : 0;
+    end
+  end
+
+  a_hold_after_wait :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop_hold == (blocked_run >= POP_WAIT))
+  else
+    $error("cps_buf: pop_hold %0b after %0d cycles of a blocked self pop", $sampled(pop_hold), $sampled(blocked_run));
+
+  a_hold_stops_accepts :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop_hold && hold_run >= HOLD_CYCLES - 1 |-> !acc_valid)
+  else $error("cps_buf: accept in the fourth cycle of pop_hold");
+
+  a_hold_bound :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) pop_hold |-> hold_run < HOLD_CYCLES)
+  else $error("cps_buf: self pop still waiting after %0d cycles of pop_hold", HOLD_CYCLES);
+
+  // BROADCAST TARGET SETS
+  if (PORT == 0) begin : g_targets
+    logic [NUM_EGRESS-1:0] up_mask_q;
+    logic [NUM_EGRESS-1:0] pending_q;
+    logic                  loaded_q;
+    logic                  bcast_valid_q;
+    logic [   ENTRIES-1:0] linked;
+    logic                  bcast_enq;
+    logic                  bcast_leaves;
+
+    assign bcast_enq = enq_valid && int'(enq_list) == NUM_LISTS - 1;
+    assign bcast_leaves = deq_valid && deq_bcast
+        && (deq_killed || (bcast_pending & ~(NUM_EGRESS'(1) << deq_egress)) == '0);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        up_mask_q     <= '0;
+        pending_q     <= '0;
+        loaded_q      <= 1'b0;
+        bcast_valid_q <= 1'b0;
+        linked        <= '0;
+      end else begin
+        up_mask_q     <= up_mask;
+        pending_q     <= bcast_pending;
+        loaded_q      <= bcast_loaded;
+        bcast_valid_q <= bcast_valid;
+        if (bcast_leaves) linked[bcast_entry] <= 1'b0;
+        if (bcast_enq) linked[enq_entry] <= 1'b1;
+      end
+    end
+
+    // The head's pending set is its target set from the cycle it becomes the head
+    a_pending_from_targets :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) loaded_q |-> bcast_valid
+        && bcast_pending == entry_targets[bcast_entry])
+    else
+      $error(
+          "cps_buf: broadcast head loaded pending %b, its target set is %b",
+          $sampled(
+              bcast_pending
+          ),
+          $sampled(
+              entry_targets[bcast_entry]
+          )
+      );
+
+    // A pending bit for a port that is not reported up was set before the port went down
+    a_pending_loaded_up :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) loaded_q |-> (bcast_pending & ~up_mask_q) == '0)
+    else $error("cps_buf: broadcast head loaded a copy for a port not reported up");
+
+    a_pending_only_clears :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+        bcast_valid && bcast_valid_q && !loaded_q |-> (bcast_pending & ~pending_q) == '0)
+    else $error("cps_buf: pending bit set without a new broadcast head");
+
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+      a_targets_up :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+          linked[entry] |-> (entry_targets[entry] & ~up_mask_q) == '0)
+      else $error("cps_buf: linked broadcast in entry %0d keeps a port not reported up", entry);
+    end
+
+    // Only a stored broadcast head with no copy pending is popped unsent
+    a_empty_self_pop :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) deq_valid && deq_bcast && deq_killed |->
+        bcast_valid && bcast_stored && bcast_pending == '0 && !acc_valid)
+    else $error("cps_buf: broadcast popped unsent with copies pending");
+  end else begin : g_no_targets
+    // Target sets exist at the upstream port only
+    logic unused_targets;
+    always_comb begin
+      unused_targets = ^{up_mask, enq_entry, bcast_loaded, bcast_entry, bcast_stored, deq_egress};
+      for (int entry = 0; entry < ENTRIES; entry++) unused_targets ^= ^entry_targets[entry];
+    end
+
+    a_no_bcast_self_pop :
+    assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) !(deq_valid && deq_bcast && deq_killed))
+    else $error("cps_buf: broadcast popped unsent at a downstream port");
+  end
 
   // STREAM
   a_two_tlps :

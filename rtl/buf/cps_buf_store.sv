@@ -34,10 +34,10 @@ module cps_buf_store
     output cps_desc_t               desc_read,
     output logic                    desc_read_par,
 
-    // SELF POP OF A KILLED TLP, OR RELEASE OF A FLUSHED REQUEST
+    // SELF POP OF A KILLED TLP OR A BROADCAST WITH NO TARGET, OR RELEASE OF A FLUSHED REQUEST
     input  logic               kill_valid,
     input  logic [ENTRY_W-1:0] kill_entry,
-    input  logic               kill_flushed,  // the entry is a flushed request, whose credits go back
+    input  logic               kill_good,   // a good TLP popped unsent, whose credits go back
     output logic               kill_ready,
 
     // READ SIDE
@@ -421,7 +421,7 @@ module cps_buf_store
       walk_busy <= 1'b1;
       walk_cell <= entry_first_cell[kill_entry];
       walk_left <= entry_final[kill_entry] >> 1;
-      walk_err <= entry_status[kill_entry] == END_ERR || kill_flushed;
+      walk_err <= entry_status[kill_entry] == END_ERR || kill_good;
       walk_spare <= entry_spare[kill_entry];
       walk_cls <= entry_desc[kill_entry].cls;
       walk_credits <= entry_desc[kill_entry].data_credits;

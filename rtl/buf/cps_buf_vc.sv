@@ -15,6 +15,10 @@ module cps_buf_vc
     // EGRESSES WHOSE NON-POSTED REQUESTS ARE FLUSHED
     input logic [NUM_EGRESS-1:0] flush,
 
+    // BROADCAST TARGETS AT THE ENQUEUE, AND DOWNSTREAM PORTS REPORTED UP NOW
+    input logic [NUM_EGRESS-1:0] enq_targets,
+    input logic [NUM_EGRESS-1:0] up_mask,
+
     // BEAT WRITE
     input logic        wr_valid,
     input cps_beat_t   wr_beat,
@@ -38,6 +42,7 @@ module cps_buf_vc
     output logic      [   TC_W-1:0] deq_tc,
     output logic                    deq_bcast,
     output logic                    deq_killed,
+    output logic                    pop_hold,
 
     // QUEUE HEADS
     output logic                       head_valid   [NUM_EGRESS][NUM_CLS],
@@ -105,6 +110,7 @@ module cps_buf_vc
   logic                             voq_kill_valid;
   logic        [       ENTRY_W-1:0] voq_kill_entry;
   logic                             voq_kill_ready;
+  logic                             voq_kill_good;
 
   // QUEUES TO STREAM
   logic                             pop_valid;
@@ -197,7 +203,7 @@ module cps_buf_vc
       .desc_read_par        (desc_read_par),
       .kill_valid           (kill_valid),
       .kill_entry           (kill_entry),
-      .kill_flushed         (release_take),
+      .kill_good            (release_take || voq_kill_good),
       .kill_ready           (kill_ready),
       .read_phase           (read_phase),
       .state_read_entry     (state_read_entry),
@@ -234,6 +240,8 @@ module cps_buf_vc
       .enq_entry      (enq_entry),
       .enq_desc       (enq_desc),
       .enq_desc_par   (enq_desc_par),
+      .enq_targets    (enq_targets),
+      .up_mask        (up_mask),
       .entry_stored   (entry_stored),
       .entry_killed   (entry_killed),
       .desc_read_entry(desc_read_entry),
@@ -246,8 +254,10 @@ module cps_buf_vc
       .acc_bcast      (acc_bcast),
       .kill_valid     (voq_kill_valid),
       .kill_entry     (voq_kill_entry),
+      .kill_good      (voq_kill_good),
       .kill_ready     (voq_kill_ready),
       .move_valid     (move_valid),
+      .pop_hold       (pop_hold),
       .pop_valid      (pop_valid),
       .pop_entry      (pop_entry),
       .pop_desc       (pop_desc),

@@ -14,10 +14,14 @@ module cps_buf_voq
     input logic [NUM_EGRESS-1:0] flush,
 
     // ENQUEUE
-    input logic                    enq_valid,
-    input logic      [ENTRY_W-1:0] enq_entry,
-    input cps_desc_t               enq_desc,
-    input logic                    enq_desc_par,
+    input logic                       enq_valid,
+    input logic      [   ENTRY_W-1:0] enq_entry,
+    input cps_desc_t                  enq_desc,
+    input logic                       enq_desc_par,
+    input logic      [NUM_EGRESS-1:0] enq_targets,   // broadcast copies to make, from its route stage
+
+    // DOWNSTREAM PORTS REPORTED UP NOW
+    input logic [NUM_EGRESS-1:0] up_mask,
 
     // ENTRY STATE
     input  logic      [ENTRIES-1:0] entry_stored,
@@ -33,11 +37,13 @@ module cps_buf_voq
     input logic [  TC_W-1:0] acc_tc,
     input logic              acc_bcast,
 
-    // SELF POP OF A KILLED HEAD, OR OF A FLUSHED REQUEST INTO THE UR SET
+    // SELF POP OF A KILLED HEAD, A BROADCAST WITH NO TARGET, OR A FLUSHED REQUEST INTO THE UR SET
     output logic               kill_valid,
     output logic [ENTRY_W-1:0] kill_entry,
+    output logic               kill_good,   // the entry ended good, so its credits go back
     input  logic               kill_ready,
     output logic               move_valid,
+    output logic               pop_hold,
 
     // POP INTO THE STREAM
     output logic                    pop_valid,
@@ -84,7 +90,14 @@ module cps_buf_voq
   // the head can still arrive for it.
   localparam logic [1:0] KILL_AGE = 2'd2;
 
-  // Copies of a broadcast go to every downstream port but this one
+  // A self pop that has waited this many cycles in a row behind accepts holds the accepts
+  localparam int POP_WAIT = 8;
+  localparam int WAIT_W = $clog2(POP_WAIT + 1);
+
+  // Only the upstream port receives broadcasts, so only it keeps their target sets
+  localparam bit TARGET_SETS = PORT == 0;
+
+  // Downstream ports other than this one
   function automatic logic [NUM_EGRESS-1:0] bcast_targets();
     logic [NUM_EGRESS-1:0] targets;
     targets = '0;
@@ -123,6 +136,8 @@ module cps_buf_voq
   logic [NUM_EGRESS-1:0] pending_after;
   logic                  bcast_last;
   logic [   ENTRY_W-1:0] second_after;
+  logic                  self_found;
+  logic                  self_bcast;
   logic                  self_pop;
 
   assign enq_list = enq_desc.bcast ? LIST_W'(BCAST_LIST) : list_of(enq_desc.egress, enq_desc.cls, enq_desc.tc);
@@ -165,7 +180,7 @@ module cps_buf_voq
 
   always_comb begin
     kill_found = 1'b0;
-    kill_egress = '0;
+    kill_egress = PORT_W'(PORT);
     kill_cls = CLS_P;
     kill_tc = '0;
     for (int egress = NUM_EGRESS - 1; egress >= 0; egress--) begin
@@ -182,11 +197,31 @@ module cps_buf_voq
     end
   end
 
-  assign kill_list  = list_of(kill_egress, kill_cls, kill_tc);
+  // A broadcast with nothing pending goes last. Its report names this port's own egress, which
+  // none of its TLPs use, so the ordering unit only retires it.
+  logic bcast_drop;
+
+  assign self_bcast = !kill_found && bcast_drop;
+  assign self_found = kill_found || bcast_drop;
+  assign kill_list  = self_bcast ? LIST_W'(BCAST_LIST) : list_of(kill_egress, kill_cls, kill_tc);
   assign kill_entry = list_head[kill_list];
-  assign self_pop   = kill_found && !acc_valid;
-  assign kill_valid = self_pop && entry_killed[kill_entry];
-  assign move_valid = self_pop && !entry_killed[kill_entry];
+  assign kill_good  = self_bcast;
+  assign self_pop   = self_found && !acc_valid;
+  assign kill_valid = self_pop && (self_bcast || entry_killed[kill_entry]);
+  assign move_valid = self_pop && !self_bcast && !entry_killed[kill_entry];
+
+  // SELF POP WAIT
+  logic [WAIT_W-1:0] pop_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !self_found || self_pop) begin
+      pop_wait <= '0;
+    end else if (pop_wait != WAIT_W'(POP_WAIT)) begin
+      pop_wait <= pop_wait + 1'b1;
+    end
+  end
+
+  assign pop_hold = pop_wait == WAIT_W'(POP_WAIT);
 
   // LIST UPDATE
   logic [LIST_SLOTS-1:0] enq_here;
@@ -269,7 +304,9 @@ module cps_buf_voq
   end
 
   // BROADCAST COPIES
-  logic bcast_loaded;
+  logic                  bcast_loaded;
+  logic [NUM_EGRESS-1:0] head_targets;
+  logic [NUM_EGRESS-1:0] entry_targets[ENTRIES];
 
   assign bcast_loaded = (pop_here[BCAST_LIST] && list_count[BCAST_LIST] != COUNT_W'(1))
       || (enq_here[BCAST_LIST] && (list_count[BCAST_LIST] == '0
@@ -279,9 +316,46 @@ module cps_buf_voq
     if (!rst_n) begin
       pending <= '0;
     end else if (bcast_loaded) begin
-      pending <= BCAST_TARGETS;
+      pending <= head_targets;
     end else if (acc_valid && acc_bcast) begin
       pending <= pending_after;
+    end
+  end
+
+  // TARGET SETS
+  // Each linked broadcast keeps the downstream ports reported up in its route stage. A port that
+  // is not reported up leaves every set at once, so a broadcast behind the head never holds its
+  // report and never sends it a copy later. The head's pending bit stays, because a grant for it
+  // may be in flight. A new head loads its set from the entry behind the old one, which the list
+  // keeps in a register, so the load adds no cycle.
+  if (TARGET_SETS) begin : g_targets
+    always_ff @(posedge clk) begin
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        if (enq_here[BCAST_LIST] && enq_entry == ENTRY_W'(entry)) begin
+          entry_targets[entry] <= enq_targets & up_mask;
+        end else begin
+          entry_targets[entry] <= entry_targets[entry] & up_mask;
+        end
+      end
+    end
+
+    assign head_targets = (head_from_enq[BCAST_LIST] ? enq_targets : entry_targets[list_second[BCAST_LIST]]) & up_mask;
+    assign bcast_drop = list_count[BCAST_LIST] != '0 && pending == '0 && entry_stored[list_head[BCAST_LIST]]
+        && kill_ready;
+  end else begin : g_no_targets
+    assign head_targets = BCAST_TARGETS;
+    assign bcast_drop   = 1'b0;
+
+    for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
+      assign entry_targets[entry] = '0;
+    end
+
+    logic unused_targets;
+    always_comb begin
+      unused_targets = ^{enq_targets, up_mask};
+      for (int entry = 0; entry < ENTRIES; entry++) begin
+        unused_targets ^= ^entry_targets[entry];
+      end
     end
   end
 
@@ -422,7 +496,7 @@ module cps_buf_voq
   assign deq_egress = acc_valid ? acc_egress : kill_egress;
   assign deq_cls = acc_valid ? acc_cls : kill_cls;
   assign deq_tc = LANES == 1 ? '0 : acc_valid ? acc_tc : kill_tc;
-  assign deq_bcast = acc_valid && acc_bcast;
+  assign deq_bcast = acc_valid ? acc_bcast : self_bcast;
   assign deq_killed = self_pop;
 
 endmodule

@@ -15,6 +15,7 @@ interface cps_voq_if;
   logic [TC_W-1:0] deq_tc[NUM_VC];  // TC queue popped on VC1
   logic [NUM_VC-1:0] deq_bcast;  // one copy of the broadcast head sent to deq_egress
   logic [NUM_VC-1:0] deq_killed;  // popped without being sent
+  logic [NUM_VC-1:0] pop_hold;  // a self pop has waited POP_WAIT cycles behind accepts
 
   // QUEUED TLPS, indexed by egress, store VC and class, on VC1 in any TC queue
   logic head_valid[NUM_EGRESS][NUM_VC][NUM_CLS];
@@ -49,6 +50,7 @@ interface cps_voq_if;
       output deq_tc,
       output deq_bcast,
       output deq_killed,
+      output pop_hold,
       output head_valid,
       output head_entry,
       output head_desc,
@@ -76,6 +78,7 @@ interface cps_voq_if;
       input deq_tc,
       input deq_bcast,
       input deq_killed,
+      input pop_hold,
       input head_valid,
       input head_entry,
       input head_desc,

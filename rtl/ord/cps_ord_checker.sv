@@ -19,6 +19,7 @@ module cps_ord_checker
     input cls_e                  deq_cls,
     input logic                  deq_bcast,
     input logic                  deq_killed,
+    input logic                  pop_hold,                            // registered
     input logic                  head_valid   [NUM_EGRESS][NUM_CLS],
     input logic [HEAD_IDX_W-1:0] head_entry   [NUM_EGRESS][NUM_CLS],
     input logic                  head_killed  [NUM_EGRESS][NUM_CLS],
@@ -85,6 +86,19 @@ module cps_ord_checker
     a_posted_bound :
     assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) int'(CNT_W'(posted_enq[e] - posted_disp[e])) <= ENTRIES)
     else $error("posted counters of egress %0d apart by more than the entries", e);
+  end
+
+  // SELF POP HOLD
+  // No head is eligible in the cycle after a held one, so the accepts stop behind the grants
+  // already made.
+  logic hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= pop_hold;
+    end
   end
 
   // PER QUEUE
@@ -169,6 +183,10 @@ module cps_ord_checker
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
           elig[e][c] && cand_stored[e][c] |-> live_stored)
       else $error("candidate of egress %0d class %0d stored early", e, c);
+
+      a_elig_held :
+      assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) hold_q |-> !elig[e][c])
+      else $error("eligible while a self pop holds the VC, egress %0d class %0d", e, c);
 
       a_elig_masked_after_pop :
       assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) popped_q |-> !elig[e][c])

@@ -20,6 +20,7 @@ module cps_ord_tc
     input cls_e                  deq_cls,
     input logic                  deq_bcast,
     input logic                  deq_killed,
+    input logic                  pop_hold,    // a self pop waits behind accepts
 
     // TC QUEUE HEADS BY ENTRY
     input logic      [ENTRIES-1:0] entry_head,
@@ -282,6 +283,18 @@ module cps_ord_tc
   logic      [IDX_W-1:0] entry_sel    [NUM_EGRESS][NUM_CLS];
   logic                  elig_next    [NUM_EGRESS][NUM_CLS];
   logic                  popped       [NUM_EGRESS][NUM_CLS];
+  logic                  pop_hold_q;
+
+  // While the buffer holds a self pop, no offer of this VC is made eligible, so the accepts stop
+  // once the grants in flight are answered. An offer keeps its head through the hold. The hold is
+  // registered here, which keeps the input off every path to the outputs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_hold_q <= 1'b0;
+    end else begin
+      pop_hold_q <= pop_hold;
+    end
+  end
 
   always_comb begin
     for (int e = 0; e < NUM_EGRESS; e++) begin
@@ -331,7 +344,7 @@ module cps_ord_tc
         end else begin
           bcast_sel[e][c] = new_bcast;
           entry_sel[e][c] = oldest;
-          elig_next[e][c] = new_valid && !popped[e][c];
+          elig_next[e][c] = new_valid && !popped[e][c] && !pop_hold_q;
         end
       end
     end

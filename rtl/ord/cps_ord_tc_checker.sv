@@ -19,6 +19,7 @@ module cps_ord_tc_checker
     input cls_e                       deq_cls,
     input logic                       deq_bcast,
     input logic                       deq_killed,
+    input logic                       pop_hold,     // registered
     input logic      [   ENTRIES-1:0] entry_head,
     input cps_desc_t                  entry_desc[ENTRIES],
     input logic      [NUM_EGRESS-1:0] bcast_pending,
@@ -209,6 +210,19 @@ module cps_ord_tc_checker
     else $error("entry %0d passed a broadcast", i);
   end
 
+  // SELF POP HOLD
+  // No offer is eligible in the cycle after a held one, so the accepts stop behind the grants
+  // already made.
+  logic hold_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_q <= 1'b0;
+    end else begin
+      hold_q <= pop_hold;
+    end
+  end
+
   // OFFERS
   for (genvar e = 0; e < NUM_EGRESS; e++) begin : g_egress
     for (genvar c = 0; c < NUM_CLS; c++) begin : g_cls
@@ -232,6 +246,10 @@ module cps_ord_tc_checker
           popped_q <= popped[e][c];
         end
       end
+
+      a_offer_held :
+      assert property (@(posedge clk) !check_on || !(hold_q && elig[e][c]))
+      else $error("egress %0d class %0d offers while a self pop holds the VC", e, c);
 
       a_offer_is_head :
       assert property (@(posedge clk) !check_on || !(elig[e][c] && !offer_bcast[e][c])

@@ -19,6 +19,7 @@ module cps_ord_vc
     input cls_e              deq_cls,
     input logic              deq_bcast,
     input logic              deq_killed,
+    input logic              pop_hold,    // a self pop waits behind accepts
 
     // QUEUE HEADS
     input logic                       head_valid [NUM_EGRESS][NUM_CLS],
@@ -77,6 +78,7 @@ module cps_ord_vc
   logic [NUM_VC-1:0][NUM_CLS-1:0][DCRD_W-1:0] credit_data[NUM_EGRESS];
 
   // ELIGIBILITY
+  logic pop_hold_q;
   logic elig_next[NUM_EGRESS][NUM_CLS];
   logic elig_q[NUM_EGRESS][NUM_CLS];
   logic [NUM_EGRESS-1:0] posted_first;
@@ -296,6 +298,17 @@ module cps_ord_vc
     end
   end
 
+  // While the buffer holds a self pop, no head of this VC is made eligible, so the accepts stop
+  // once the grants in flight are answered. The hold is registered here, which keeps the input
+  // off every path to the outputs.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_hold_q <= 1'b0;
+    end else begin
+      pop_hold_q <= pop_hold;
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < NUM_EGRESS; e++) begin
@@ -306,10 +319,10 @@ module cps_ord_vc
       end
       bcast_sel_q <= '0;
     end else if (load_enable) begin
-      elig_q      <= elig_next;
       bcast_sel_q <= bcast_next;
       for (int e = 0; e < NUM_EGRESS; e++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
+          elig_q[e][c]   <= elig_next[e][c] && !pop_hold_q;
           stored_q[e][c] <= (c == int'(CLS_P) && bcast_next[e]) ? bcast_stored : head_stored[e][c];
         end
       end
