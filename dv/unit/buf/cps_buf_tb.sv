@@ -37,6 +37,7 @@ module cps_buf_tb;
     int          copies_done;
     int          cells;                      // data store cells taken so far
     int          released_at;                // first cycle its cells count as free, -1 while held
+    logic [NUM_EGRESS-1:0] targets;          // broadcast: downstream ports still to get a copy
     tlp_state_e  state;
   } tlp_t;
 
@@ -54,6 +55,7 @@ module cps_buf_tb;
   typedef struct {
     int id;
     int deadline;
+    bit spare;  // the TLP holds a spare until its cells are back
   } killed_t;
 
   // CLOCK AND RESET
@@ -76,15 +78,18 @@ module cps_buf_tb;
 
   logic [NUM_EGRESS-1:0] queued;
 
-  // Every port stays reported up here, so no request is flushed and the UR handover stays idle
+  // The local sink takes no UR record, so a flushed request would stay in the UR set. Only
+  // broadcast phases take ports down, and they send no request.
   assign ur.ready = 1'b0;
+
+  logic [NUM_PORTS-1:0] port_up;
 
   cps_buf #(
       .PORT(PORT)
   ) u_buf (
       .clk    (clk),
       .rst_n  (rst_n),
-      .port_up('1),
+      .port_up(port_up),
       .ing    (ing),
       .voq    (voq),
       .acc    (acc),
@@ -208,6 +213,28 @@ module cps_buf_tb;
     return targets;
   endfunction
 
+  // Ports reported up in a cycle, as a set of egresses
+  function automatic logic [NUM_EGRESS-1:0] up_set(input logic [NUM_PORTS-1:0] up);
+    return bcast_targets() & NUM_EGRESS'(up);
+  endfunction
+
+  // A port with a request queued or on its way to it stays up, since the bench has no UR set
+  function automatic bit request_to(input int port);
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      for (int tc = 0; tc < NUM_TC; tc++) begin
+        if (ref_list[vc][queue_of(vc, port, int'(CLS_NP), tc)].size() != 0) return 1'b1;
+      end
+    end
+    foreach (tlps[id]) begin
+      if (id >= tlp_count) break;
+      if (tlps[id].state inside {TLP_NEW, TLP_WRITING} && tlps[id].desc.cls == CLS_NP
+          && int'(tlps[id].desc.egress) == port) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
+  endfunction
+
   // TEST STATE
   tlp_t                          tlps                                                    [];
   int                            tlp_count;
@@ -228,6 +255,7 @@ module cps_buf_tb;
   int                            knob_cls;
   int                            knob_fixed_len;
   bit                            knob_spread;  // egresses in turn, accepted oldest first
+  int                            knob_flap;  // downstream port report changes per thousand cycles
   bit                            gen_enable;
   int                            gen_target;
   bit                            accept_enable;
@@ -266,6 +294,17 @@ module cps_buf_tb;
   int                            exp_ret_hdr                                             [NUM_VC] [    NUM_CLS];
   int                            exp_ret_data                                            [NUM_VC] [    NUM_CLS];
   int                            open_id                                                 [NUM_VC];
+
+  // Reported state of the ports in the cycle being checked and in the one before
+  logic         [ NUM_PORTS-1:0] up_cur;
+  logic         [ NUM_PORTS-1:0] up_last;
+  logic         [ NUM_PORTS-1:0] up_next;
+  killed_t                       killed_good                                             [NUM_VC] [          $];
+  int                            hold_rise                                               [NUM_VC];
+  int                            stat_hold_cycles;
+  int                            stat_holds;
+  int                            stat_bcast_drops;
+  int                            stat_partial;
 
   // A cut-through TLP freed by its last beat gives its spare back in the next cycle
   int                            freed_spares                                            [NUM_VC];
@@ -308,6 +347,9 @@ module cps_buf_tb;
     desc.cls = desc.bcast ? CLS_P : knob_cls >= 0 ? cls_e'(knob_cls) : cls_e'(urange(0, NUM_CLS - 1));
     desc.egress = knob_single_queue != 0 ? PORT_W'(1) : desc.bcast ? '0 : PORT_W'(urange(0, NUM_PORTS));
     if (knob_spread) desc.egress = PORT_W'(id % NUM_EGRESS);
+    // A request to a port that is not reported up would leave for the UR set, which this bench
+    // does not model, so requests go to ports that stay up while ports flap
+    if (knob_flap != 0 && desc.cls == CLS_NP && int'(desc.egress) != LOCAL_PORT) desc.egress = PORT_W'(PORT);
     desc.hdr4 = chance(50);
     desc.td   = chance(15);
     if (desc.cls == CLS_NP) begin
@@ -646,7 +688,7 @@ module cps_buf_tb;
       if (ref_list[vc][BCAST_LIST].size() != 0) expected |= ref_pending[vc];
       id = open_id[vc];
       if (id >= 0) begin
-        if (tlps[id].desc.bcast) expected |= bcast_targets();
+        if (tlps[id].desc.bcast) expected |= tlps[id].targets;
         else expected[tlps[id].desc.egress] = 1'b1;
       end
     end
@@ -693,6 +735,8 @@ module cps_buf_tb;
       if (event_write_beat == 0) begin
         end_here = event_end && event_end_id == id;
         tlps[id].state = TLP_WRITING;
+        // the route stage was the cycle before the write
+        if (tlps[id].desc.bcast) tlps[id].targets = up_set(up_last) & up_set(up_cur);
         open_id[vc] = id;
         if (end_here) begin
           tlps[id].end_cycle = cycle;
@@ -762,9 +806,13 @@ module cps_buf_tb;
         tlps[id].entry = int'(voq.enq_entry[v]);
         tlps[id].state = TLP_QUEUED;
         if (!tlps[id].cut) stat_stored++;
+        if (tlps[id].desc.bcast) begin
+          tlps[id].targets &= up_set(up_cur);
+          if (tlps[id].targets != bcast_targets() && tlps[id].targets != '0) stat_partial++;
+        end
         if (ref_list[v][list_of(v, tlps[id].desc)].size() == 0) begin
           tlps[id].head_since = cycle + 1;
-          if (tlps[id].desc.bcast) ref_pending[v] = bcast_targets();
+          if (tlps[id].desc.bcast) ref_pending[v] = tlps[id].targets;
         end
         ref_list[v][list_of(v, tlps[id].desc)].push_back(id);
       end
@@ -778,7 +826,20 @@ module cps_buf_tb;
     if (ref_list[vc][list].size() != 0) begin
       id = ref_list[vc][list][0];
       tlps[id].head_since = cycle + 1;
-      if (list == BCAST_LIST) ref_pending[vc] = bcast_targets();
+      if (list == BCAST_LIST) ref_pending[vc] = tlps[id].targets & up_set(up_cur);
+    end
+  endtask
+
+  // A port that is not reported up leaves the target set of every linked broadcast and of the
+  // one being received, but not the pending set of a head
+  task automatic clear_targets();
+    int id;
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      foreach (ref_list[vc][BCAST_LIST][i]) begin
+        id = ref_list[vc][BCAST_LIST][i];
+        tlps[id].targets &= up_set(up_cur);
+      end
+      if (open_id[vc] >= 0) tlps[open_id[vc]].targets &= up_set(up_cur);
     end
   endtask
 
@@ -829,6 +890,28 @@ module cps_buf_tb;
           stream_items[vc].push_back('{id: id, last_reader: 1'b1});
           advance_head(1'(vc), list);
         end
+      end else if (voq.deq_valid[vc] === 1'b1 && voq.deq_bcast[vc] === 1'b1) begin
+        list = BCAST_LIST;
+        if (voq.deq_killed[vc] !== 1'b1 || int'(voq.deq_egress[vc]) != PORT || voq.deq_cls[vc] != CLS_P) begin
+          fail($sformatf("vc %0d broadcast dequeue without an accept is not a self pop on egress %0d", vc, PORT));
+        end else if (ref_list[vc][list].size() == 0) begin
+          fail($sformatf("vc %0d broadcast self pop with no broadcast queued", vc));
+        end else begin
+          id = ref_list[vc][list][0];
+          if (int'(voq.deq_entry[vc]) != tlps[id].entry) begin
+            fail($sformatf("vc %0d broadcast self pop names entry %0d, TLP %0d holds %0d", vc, voq.deq_entry[vc], id,
+                           tlps[id].entry));
+          end
+          if (ref_pending[vc] != '0) begin
+            fail($sformatf("vc %0d broadcast %0d popped unsent with copies pending %b", vc, id, ref_pending[vc]));
+          end
+          tlps[id].state = TLP_KILLED;
+          tlps[id].released_at = cycle + 1 + tlps[id].cells;
+          stat_bcast_drops++;
+          entry_owner[vc][tlps[id].entry] = -1;
+          killed_good[vc].push_back('{id: id, deadline: cycle + int'(tlps[id].written) / 2 + WALK_SLACK, spare: 1'b0});
+          advance_head(1'(vc), list);
+        end
       end else if (voq.deq_valid[vc] === 1'b1) begin
         list = queue_of(vc, int'(voq.deq_egress[vc]), int'(voq.deq_cls[vc]), int'(voq.deq_tc[vc]));
         if (voq.deq_killed[vc] !== 1'b1 || voq.deq_bcast[vc] !== 1'b0) begin
@@ -852,9 +935,9 @@ module cps_buf_tb;
           stat_killed++;
           entry_owner[vc][tlps[id].entry] = -1;
           if (tlps[id].status == END_ERR) begin
-            killed_err[vc].push_back('{id: id, deadline: cycle + int'(tlps[id].written) / 2 + WALK_SLACK});
+            killed_err[vc].push_back('{id: id, deadline: cycle + int'(tlps[id].written) / 2 + WALK_SLACK, spare: 1'b1});
           end else begin
-            killed_null[vc].push_back('{id: id, deadline: cycle + int'(tlps[id].written) / 2 + WALK_SLACK});
+            killed_null[vc].push_back('{id: id, deadline: cycle + int'(tlps[id].written) / 2 + WALK_SLACK, spare: 1'b1});
           end
           advance_head(1'(vc), list);
         end
@@ -967,6 +1050,14 @@ module cps_buf_tb;
             data = 0;
           end
         end
+        if (hdr == 1 && killed_good[vc].size() != 0) begin
+          id = killed_good[vc][0].id;
+          if (int'(tlps[id].desc.cls) == cls && data == int'(tlps[id].desc.data_credits)) begin
+            void'(killed_good[vc].pop_front());
+            hdr  = 0;
+            data = 0;
+          end
+        end
         if (hdr != 0 || data != 0) begin
           fail($sformatf(
                "vc %0d class %0d returned %0d/%0d credits, expected %0d/%0d",
@@ -985,6 +1076,10 @@ module cps_buf_tb;
         end
         exp_ret_hdr[vc][cls]  = 0;
         exp_ret_data[vc][cls] = 0;
+      end
+      if (killed_good[vc].size() != 0 && killed_good[vc][0].deadline < cycle) begin
+        fail($sformatf("vc %0d broadcast %0d popped unsent, credits not returned", vc, killed_good[vc][0].id));
+        void'(killed_good[vc].pop_front());
       end
       if (killed_err[vc].size() != 0 && killed_err[vc][0].deadline < cycle) begin
         fail($sformatf("vc %0d killed TLP %0d credits not returned", vc, killed_err[vc][0].id));
@@ -1039,6 +1134,20 @@ module cps_buf_tb;
     for (int vc = 0; vc < NUM_VC; vc++) begin
       choices.delete();
       choice_egress.delete();
+      // A hold shown now reaches the grants through the ordering unit's register, so the last
+      // accept decided before it arrives at most two cycles after its rise
+      if (voq.pop_hold[vc] === 1'b1) begin
+        stat_hold_cycles++;
+        if (hold_rise[vc] < 0) begin
+          hold_rise[vc] = cycle;
+          stat_holds++;
+        end
+        if (in_flight[vc].size() != 0 && in_flight[vc][$].due > hold_rise[vc] + 2) begin
+          fail($sformatf("vc %0d accept due in cycle %0d of a hold", vc, in_flight[vc][$].due - hold_rise[vc] + 1));
+        end
+        continue;
+      end
+      hold_rise[vc] = -1;
       if (!accept_enable || stream_items[vc].size() + in_flight[vc].size() >= 2 || !chance(knob_accept)) begin
         continue;
       end
@@ -1143,11 +1252,20 @@ module cps_buf_tb;
     process_writes();
     release_nullified();
     process_pops();
+    clear_targets();
     process_streams();
     process_returns();
     drive_ingress();
     decide_accepts();
     decide_ready();
+    if (knob_flap != 0) begin
+      for (int port = 1; port < NUM_PORTS; port++) begin
+        if (int'(rand32() % 1000) < knob_flap && (!up_next[port] || !request_to(port))) up_next[port] = !up_next[port];
+      end
+    end
+    port_up <= up_next;
+    up_last = up_cur;
+    up_cur  = up_next;
     if (event_write || stat_beats != last_progress) begin
       last_progress = stat_beats;
       stat_stall_cycles = 0;
@@ -1167,6 +1285,8 @@ module cps_buf_tb;
       freed_spares[vc] = 0;
       killed_null[vc].delete();
       killed_err[vc].delete();
+      killed_good[vc].delete();
+      hold_rise[vc] = -1;
       stream_items[vc].delete();
       stream_beat[vc]  = 0;
       expect_start[vc] = -1;
@@ -1207,7 +1327,7 @@ module cps_buf_tb;
     if (event_write || event_end) return 1'b0;
     for (int vc = 0; vc < NUM_VC; vc++) begin
       if (event_accept[vc] || stream_items[vc].size() != 0 || in_flight[vc].size() != 0 || killed_err[vc].size() != 0
-          || killed_null[vc].size() != 0 || open_id[vc] >= 0)
+          || killed_null[vc].size() != 0 || killed_good[vc].size() != 0 || open_id[vc] >= 0)
         return 1'b0;
       for (int list = 0; list < NUM_LISTS; list++) begin
         if (ref_list[vc][list].size() != 0) return 1'b0;
@@ -1284,6 +1404,8 @@ module cps_buf_tb;
     knob_cls = -1;
     knob_fixed_len = -1;
     knob_spread = 1'b0;
+    knob_flap = knob_bcast != 0 && chance(60) ? urange(5, 60) : 0;
+    if (knob_flap == 0) up_next = '1;
   endtask
 
   // DIRECTED THROUGHPUT RUN
@@ -1301,6 +1423,7 @@ module cps_buf_tb;
     knob_fixed_len = fixed_len;
     knob_single_queue = int'(one_queue);
     knob_spread = !one_queue;
+    knob_flap = 0;
     knob_cls = int'(CLS_P);
     knob_ready = 100;
     knob_accept = 100;
@@ -1641,6 +1764,125 @@ module cps_buf_tb;
     end
   endtask
 
+  // BROADCAST TARGET SETS
+  // A broadcast written with a set of downstream ports reported up, on either store VC
+  function automatic int make_bcast(input logic vc, input int len);
+    int id;
+    id = make_fixed(CLS_P, LEN_W'(len), 1'b1, 1'b0, END_GOOD);
+    tlps[id].vc = vc;
+    tlps[id].desc.vc = vc;
+    tlps[id].desc.egress = '0;
+    tlps[id].desc.bcast = 1'b1;
+    tlps[id].desc_par = desc_parity(tlps[id].desc);
+    return id;
+  endfunction
+
+  task automatic quiet_knobs();
+    knob_vc1 = 0;
+    knob_bcast = 0;
+    knob_gap = 0;
+    knob_start = 100;
+    knob_ready = 100;
+    knob_accept = 100;
+    knob_delay = 1;
+    knob_bad = 0;
+    knob_spread = 1'b0;
+    knob_flap = 0;
+    gen_enable = 1'b0;
+  endtask
+
+  function automatic int count_of(input logic [NUM_EGRESS-1:0] set);
+    return $countones(set);
+  endfunction
+
+  // Copies go to the ports up in the route stage, and none when no port was up. A broadcast with
+  // no copy is popped by the buffer, and its entry, cells and credits come back.
+  task automatic target_run(input logic [NUM_PORTS-1:0] up, input string name);
+    int ids[NUM_VC];
+    apply_reset(2);
+    quiet_knobs();
+    accept_enable = 1'b1;
+    up_next = up;
+    run_cycles(2);
+    for (int vc = 0; vc < NUM_VC; vc++) ids[vc] = make_bcast(1'(vc), 4 * urange(1, 16));
+    gen_target = tlp_count;
+    run_until_settled(name);
+    up_next = '1;
+    check_drained(name);
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      if (tlps[ids[vc]].copies_done != count_of(up_set(up))) begin
+        fail($sformatf("%s: vc %0d broadcast sent %0d copies for %0d ports up", name, vc, tlps[ids[vc]].copies_done,
+                       count_of(up_set(up))));
+      end
+      if ((up_set(up) == '0) != (tlps[ids[vc]].state == TLP_KILLED)) begin
+        fail($sformatf("%s: vc %0d broadcast popped unsent %0b with %0d ports up", name, vc,
+                       tlps[ids[vc]].state == TLP_KILLED, count_of(up_set(up))));
+      end
+    end
+  endtask
+
+  // Three broadcasts are linked while no copy is accepted, and the last downstream port goes
+  // down for a while. The head keeps its copy for it, the two behind lose theirs, so only the
+  // head holds the port's queued bit.
+  task automatic stalled_run(input logic vc);
+    int ids[3];
+    int down;
+    down = NUM_PORTS - 1;
+    apply_reset(2);
+    quiet_knobs();
+    accept_enable = 1'b0;
+    up_next = '1;
+    run_cycles(2);
+    for (int i = 0; i < 3; i++) ids[i] = make_bcast(vc, 4 * urange(0, 8));
+    gen_target = tlp_count;
+    wait_state(ids[2], TLP_QUEUED, 1'b1, "the third broadcast's link");
+    run_cycles(4);
+    up_next[down] = 1'b0;
+    run_cycles(20);
+    if (queued[down] !== 1'b1) fail("stalled broadcasts: the head's copy for the port that went down is not held");
+    up_next[down] = 1'b1;
+    run_cycles(20);
+    accept_enable = 1'b1;
+    run_until_settled("stalled broadcasts");
+    check_drained("stalled broadcasts");
+    if (tlps[ids[0]].copies_done != NUM_PORTS - 1) fail("stalled broadcasts: the head lost a copy");
+    for (int i = 1; i < 3; i++) begin
+      if (tlps[ids[i]].copies_done != NUM_PORTS - 2) begin
+        fail($sformatf("stalled broadcasts: broadcast %0d behind the head sent %0d copies", i, tlps[ids[i]].copies_done));
+      end
+    end
+  endtask
+
+  // A broadcast with no target reaches the head while one-beat TLPs are accepted back to back,
+  // so its self pop waits, raises the hold and then goes.
+  task automatic hold_run(input logic vc);
+    int id;
+    int holds;
+    int limit;
+    apply_reset(2);
+    quiet_knobs();
+    accept_enable = 1'b0;
+    up_next = '1;
+    for (int i = 0; i < 80; i++) void'(make_directed(vc, CLS_P, 1 + i % NUM_PORTS, 0, 1'b0, END_GOOD));
+    gen_target = tlp_count;
+    run_cycles(40);
+    holds = stat_holds;
+    accept_enable = 1'b1;
+    up_next = 1;
+    id = make_bcast(vc, 0);
+    fixed_ids.push_front(fixed_ids.pop_back());
+    limit = cycle + 200;
+    while (tlps[id].state == TLP_NEW && cycle < limit) run_cycles(1);
+    run_cycles(1);
+    up_next = '1;
+    limit = cycle + 60;
+    while (tlps[id].state != TLP_KILLED && cycle < limit) run_cycles(1);
+    if (tlps[id].state != TLP_KILLED) fail($sformatf("hold: vc %0d empty broadcast not popped in 60 cycles", vc));
+    if (stat_holds == holds) fail($sformatf("hold: vc %0d self pop never raised pop_hold", vc));
+    run_until_settled("hold");
+    check_drained("hold");
+  endtask
+
   // TEST SEQUENCE
   int   random_tlps;
   int   segment;
@@ -1730,6 +1972,14 @@ module cps_buf_tb;
     gen_target = 0;
     accept_enable = 1'b0;
     strm_ready = '0;
+    up_next = '1;
+    up_cur = '1;
+    up_last = '1;
+    port_up = '1;
+    stat_hold_cycles = 0;
+    stat_holds = 0;
+    stat_bcast_drops = 0;
+    stat_partial = 0;
     ing.wr_valid = 1'b0;
     ing.end_valid = 1'b0;
     ing.wr_beat = '0;
@@ -1783,7 +2033,17 @@ module cps_buf_tb;
       fail("last free cell: the fullest allocation never met a free");
     end
 
+    // Broadcast target sets, with ports down at the route stage and behind a stalled head
+    target_run(~NUM_PORTS'(4), "partial targets");
+    target_run(NUM_PORTS'(1), "no targets");
+    for (int vc = 0; vc < NUM_VC; vc++) begin
+      stalled_run(1'(vc));
+      hold_run(1'(vc));
+    end
+    $display("cps_buf_tb: %0d cycles of pop_hold in %0d holds", stat_hold_cycles, stat_holds);
+
     // Random traffic in segments, each with its own knobs
+    apply_reset(2);
     accept_enable = 1'b1;
     gen_enable = 1'b1;
     for (segment = 0; segment * 500 < random_tlps; segment++) begin
@@ -1822,6 +2082,9 @@ module cps_buf_tb;
              tlp_count, stat_tlps_out, stat_beats, stat_aborted, stat_cut, stat_stored);
     $display("cps_buf_tb: %0d dropped, %0d killed, %0d broadcast copies, %0d cycles", stat_dropped, stat_killed,
              stat_bcast_copies, cycle);
+    $display("cps_buf_tb: %0d broadcasts with some targets, %0d popped with none, %0d holds", stat_partial,
+             stat_bcast_drops, stat_holds);
+    if (stat_partial == 0 || stat_bcast_drops == 0 || stat_holds == 0) fail("a broadcast target case was never reached");
     $display("cps_buf_tb: %0d cycles of cell conservation checked, fewest free cells %0d (VC0) and %0d (VC1)",
              stat_cell_checks, stat_fewest_free[0], stat_fewest_free[1]);
     wait (ram_done);
