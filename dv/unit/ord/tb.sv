@@ -73,6 +73,10 @@ module tb;
   int vq[NUM_VC][NUM_EGRESS][NUM_CLS][NUM_TC][$];  // entries in order, VC0 in lane 0
   int bq[NUM_VC][$];
   logic [NUM_EGRESS-1:0] bq_pending[NUM_VC];  // copies of the head broadcast still to send
+  logic [NUM_EGRESS-1:0] bq_targets[NUM_VC][HEAD_ENTRIES_VC0];  // downstream ports each broadcast goes to
+  int bq_enqueued[NUM_VC];  // broadcasts linked and retired so far
+  int bq_retired[NUM_VC];
+  int tlp_bstamp[int];  // broadcasts linked before the TLP
   bit shown_killed[NUM_VC][NUM_EGRESS][NUM_CLS][NUM_TC];  // head killed as driven last cycle
   int tc_pool[$];  // TCs of VC1 traffic, all mapped to VC1
 
@@ -129,6 +133,16 @@ module tb;
   bit arrivals_on = 1'b1;
   int force_cls = -1;  // -1 any class, else only this class and egress force_egress
   int force_egress = 1;
+  int empty_pct = 20;  // broadcasts that no downstream port is up for
+  int partial_pct = 50;  // broadcasts for some downstream ports only
+
+  // SELF POP HOLD: requested by the stimulus, driven by the cycle process
+  bit hold_want[NUM_VC];
+  bit hold_drive[NUM_VC];
+  int hold_age[NUM_VC];  // cycles the hold has been driven before this one
+  int hold_pct = 0;  // random holds in random traffic
+  int hold_left[NUM_VC];
+  int hold_checks = 0;
 
   // COUNTS
   int errors = 0;
@@ -139,6 +153,8 @@ module tb;
   int tc_passes = 0;
   int ro_passes = 0;
   int held_checks = 0;
+  int bcast_drops = 0;
+  int partial_bcasts = 0;
 
   // POSTED HEADS HELD ELIGIBLE
   // A posted head that ordering, credits and dispatches have left alone for a
@@ -213,6 +229,35 @@ module tb;
       d.ido = 1'b0;
     end
     return d;
+  endfunction
+
+  // BROADCAST TARGETS
+  // A broadcast goes to the downstream ports reported up in its route stage, which may be any of
+  // them or none.
+  function automatic logic [NUM_EGRESS-1:0] random_targets();
+    logic [NUM_EGRESS-1:0] m;
+    if ($urandom_range(0, 99) < empty_pct) return '0;
+    if ($urandom_range(0, 99) >= partial_pct) return bcast_mask();
+    m = NUM_EGRESS'($urandom) & bcast_mask();
+    if (m != bcast_mask() && m != '0) partial_bcasts++;
+    return m;
+  endfunction
+
+  function automatic void link_bcast(int v, int ent, int uid, logic [NUM_EGRESS-1:0] targets);
+    bq_targets[v][ent] = targets;
+    if (bq[v].size() == 0) bq_pending[v] = targets;
+    bq[v].push_back(ent);
+    bq_enqueued[v]++;
+    for (int f = 1; f < NUM_PORTS; f++) begin
+      if (targets[f]) ref_list[f][v].push_back(uid);
+    end
+  endfunction
+
+  // The head broadcast retires, and the next one shows its own targets
+  function automatic void retire_bcast(int v);
+    free_list[v].push_back(bq[v].pop_front());
+    bq_retired[v]++;
+    if (bq[v].size() > 0) bq_pending[v] = bq_targets[v][bq[v][0]];
   endfunction
 
   // REFERENCE ORDERING CHECK of TLP uid leaving for egress e, store VC v
@@ -314,6 +359,7 @@ module tb;
       voq.deq_valid    <= '0;
       voq.deq_bcast    <= '0;
       voq.deq_killed   <= '0;
+      voq.pop_hold     <= '0;
       voq.tc_head      <= '0;
       voq.tc_killed    <= '0;
       voq.tc_stored    <= '0;
@@ -338,6 +384,25 @@ module tb;
       bit popped_vc[    NUM_VC];
       bit kill_now [    NUM_VC] [NUM_EGRESS][NUM_CLS][NUM_TC];
       cycle++;
+
+      // SELF POP HOLD: the unit registers the hold and then loads no eligibility, so from the
+      // third cycle of a hold nothing of that VC is eligible and no grant is made for it
+      for (int v = 0; v < NUM_VC; v++) begin
+        hold_age[v] = hold_drive[v] ? hold_age[v] + 1 : 0;
+        if (hold_age[v] >= 3) begin
+          hold_checks++;
+          for (int e = 0; e < NUM_EGRESS; e++) begin
+            for (int c = 0; c < NUM_CLS; c++) begin
+              if (cand.elig[e][v][c]) fail($sformatf("egress %0d vc %0d class %0d eligible in cycle %0d of a hold", e, v,
+                                                    c, hold_age[v] + 1));
+            end
+          end
+        end
+        if (hold_left[v] > 0) hold_left[v]--;
+        else if (hold_pct > 0 && $urandom_range(0, 999) < hold_pct) hold_left[v] = $urandom_range(1, 12);
+        hold_drive[v] = hold_want[v] || hold_left[v] > 0;
+        voq.pop_hold[v] <= hold_drive[v];
+      end
 
       // VC1 OFFERS: one that was eligible changes only after its queue was popped, since the
       // unit holds it ineligible for a cycle first
@@ -389,7 +454,7 @@ module tb;
         for (int e = 0; e < NUM_EGRESS; e++) begin
           bit allowed;
           int uid;
-          allowed = bcast_mask()[e] && vq[v][e][CLS_P][0].size() > 0 && !held_touched[v][e];
+          allowed = bcast_mask()[e] && vq[v][e][CLS_P][0].size() > 0 && !held_touched[v][e] && !hold_drive[v];
           uid = allowed ? entry_uid[v][vq[v][e][CLS_P][0][0]] : 0;
           if (allowed) begin
             cps_desc_t d;
@@ -399,6 +464,10 @@ module tb;
             foreach (ref_list[e][v][k]) begin
               if (ref_list[e][v][k] == uid) break;
               if (tlp_desc[ref_list[e][v][k]].bcast) allowed = 1'b0;
+            end
+            if (!(tlp_bstamp[uid] == bq_retired[v]
+                  || (tlp_bstamp[uid] == bq_retired[v] + 1 && bq[v].size() > 0 && !bq_pending[v][e]))) begin
+              allowed = 1'b0;
             end
           end
           if (!allowed) held_for[v][e] = 0;
@@ -568,11 +637,7 @@ module tb;
             ref_leave(uid, e, v);
             bq_pending[v][e] = 1'b0;
             bcast_copies++;
-            if (bq_pending[v] == '0) begin
-              void'(bq[v].pop_front());
-              free_list[v].push_back(ent);
-              if (bq[v].size() > 0) bq_pending[v] = bcast_mask();
-            end
+            if (bq_pending[v] == '0) retire_bcast(v);
           end else begin
             int t;
             t = v == 0 ? 0 : new_tc[e];
@@ -594,6 +659,7 @@ module tb;
           if (v == 1) deq_shown[0][e][c] = 1'b1;
           consume(e, link_of(e, new_desc[e]), c, new_dcrd[e], tlp_killed[uid]);
           sent++;
+          sent_vc[v]++;
           popped_vc[v] = 1'b1;
           voq.deq_valid[v]  <= 1'b1;
           voq.deq_entry[v]  <= HEAD_IDX_W'(ent);
@@ -602,6 +668,22 @@ module tb;
           voq.deq_tc[v]     <= TC_W'(v == 0 ? 0 : new_tc[e]);
           voq.deq_bcast[v]  <= new_bcast[e];
         end
+      end
+
+      // BUFFER: a broadcast head with no copy to send is popped unsent, reported on the egress of
+      // this port, which none of its TLPs use
+      for (int v = 0; v < NUM_VC; v++) begin
+        if (popped_vc[v] || bq[v].size() == 0 || bq_pending[v] != '0) continue;
+        voq.deq_valid[v]  <= 1'b1;
+        voq.deq_entry[v]  <= HEAD_IDX_W'(bq[v][0]);
+        voq.deq_egress[v] <= PORT_W'(PORT);
+        voq.deq_cls[v]    <= CLS_P;
+        voq.deq_tc[v]     <= '0;
+        voq.deq_bcast[v]  <= 1'b1;
+        voq.deq_killed[v] <= 1'b1;
+        retire_bcast(v);
+        bcast_drops++;
+        popped_vc[v] = 1'b1;
       end
 
       // BUFFER: a killed head that showed killed last cycle is popped unsent
@@ -669,10 +751,9 @@ module tb;
           tlp_desc[uid] = d;
           tlp_killed[uid] = 1'b0;
           entry_uid[v][ent] = uid;
+          tlp_bstamp[uid] = bq_enqueued[v];
           if (e < 0) begin
-            if (bq[v].size() == 0) bq_pending[v] = bcast_mask();
-            bq[v].push_back(ent);
-            for (int f = 1; f < NUM_PORTS; f++) ref_list[f][v].push_back(uid);
+            link_bcast(v, ent, uid, bcast_mask());
           end else begin
             vq[v][e][CLS_P][lane_of(v, d)].push_back(ent);
             ref_list[e][v].push_back(uid);
@@ -697,6 +778,7 @@ module tb;
           tlp_desc[uid] = d;
           tlp_killed[uid] = 1'b0;
           entry_uid[v][ent] = uid;
+          tlp_bstamp[uid] = bq_enqueued[v];
           vq[v][e][CLS_P][lane_of(v, d)].push_back(ent);
           ref_list[e][v].push_back(uid);
           voq.enq_valid[v] <= 1'b1;
@@ -723,10 +805,9 @@ module tb;
           tlp_desc[uid] = d;
           tlp_killed[uid] = 1'b0;
           entry_uid[v][ent] = uid;
+          tlp_bstamp[uid] = bq_enqueued[v];
           if (bcast) begin
-            if (bq[v].size() == 0) bq_pending[v] = bcast_mask();
-            bq[v].push_back(ent);
-            for (int f = 1; f < NUM_PORTS; f++) ref_list[f][v].push_back(uid);
+            link_bcast(v, ent, uid, random_targets());
           end else begin
             vq[v][e][c][lane_of(v, d)].push_back(ent);
             ref_list[e][v].push_back(uid);
@@ -967,12 +1048,75 @@ module tb;
     drain(1'b0, "after the held TC6 write");
   endtask
 
+  // Posted writes to every egress pass back to back while a self pop holds one VC. Its grants stop
+  // from the third cycle of the hold (checked every cycle), the other VC goes on, and the held VC
+  // resumes once the hold falls.
+  int sent_vc[NUM_VC];
+
+  task automatic hold_case(int v);
+    int sent_start[NUM_VC];
+    int waited;
+    $display("cycle %0d: self pop hold on store VC %0d under back-to-back accepts", cycle, v);
+    egress_pool = '{1, 2, 3};
+    arrivals_on = 1'b1;
+    arrive_pct  = 100;
+    accept_pct  = 100;
+    idle_pct    = 0;
+    force_cls   = int'(CLS_P);
+    force_egress = 1;
+    return_pct = 100;
+    for (int e = 1; e <= 3; e++) begin
+      for (int w = 0; w < NUM_VC; w++) begin
+        for (int c = 0; c < NUM_CLS; c++) begin
+          hdr_free[e][w][c] += 32 - hdr_limit[e][w][c];
+          hdr_limit[e][w][c] = 32;
+          data_free[e][w][c] += 255 - data_limit[e][w][c];
+          data_limit[e][w][c] = 255;
+        end
+      end
+    end
+    run(60);
+    force_cls = -1;
+    sent_start = sent_vc;
+    run(8);
+    if (sent_vc[v] - sent_start[v] < 4) fail($sformatf("store VC %0d: only %0d accepts in 8 cycles before the hold", v,
+                                                  sent_vc[v] - sent_start[v]));
+    hold_want[v] = 1'b1;
+    run(3);
+    sent_start = sent_vc;
+    run(12);
+    if (sent_vc[v] != sent_start[v]) fail($sformatf("store VC %0d: %0d accepts from the fourth cycle of a hold", v,
+                                               sent_vc[v] - sent_start[v]));
+    hold_want[v] = 1'b0;
+    sent_start = sent_vc;
+    waited = 0;
+    while (sent_vc[v] == sent_start[v] && waited < 20) begin
+      run(1);
+      waited++;
+    end
+    if (sent_vc[v] == sent_start[v]) fail($sformatf("store VC %0d: no accept within 20 cycles after the hold", v));
+    arrivals_on = 1'b0;
+    drain(1'b0, "after the hold");
+    arrive_pct = 40;
+    accept_pct = 85;
+    idle_pct   = 10;
+    return_pct = 30;
+    set_limits(4, 80);
+  endtask
+
   initial begin
     for (int t = 1; t < NUM_TC; t++) if (TC_VC1[t]) tc_pool.push_back(t);
     open_schedules();
     for (int v = 0; v < NUM_VC; v++) begin
       for (int k = 0; k < ENTRIES[v]; k++) free_list[v].push_back(k);
       bq_pending[v] = '0;
+      bq_enqueued[v] = 0;
+      bq_retired[v] = 0;
+      hold_want[v] = 1'b0;
+      hold_drive[v] = 1'b0;
+      hold_age[v] = 0;
+      hold_left[v] = 0;
+      sent_vc[v] = 0;
     end
     for (int e = 0; e < NUM_EGRESS; e++) begin
       for (int v = 0; v < NUM_VC; v++) begin
@@ -1010,6 +1154,15 @@ module tb;
     kill_pct = 2;
     random_round(3000);
 
+    // random self pop holds on both VCs
+    hold_pct = 20;
+    random_round(3000);
+    hold_pct = 0;
+    hold_case(0);
+    hold_case(1);
+    egress_pool = {};
+    for (int e = 0; e < NUM_EGRESS; e++) egress_pool.push_back(e);
+
     bcast_case(1);
     slot_case(1);
     refusal_case(2);
@@ -1028,8 +1181,10 @@ module tb;
     $display(
         "sent %0d, killed pops %0d, broadcast copies %0d, IDO passes %0d, RO passes %0d, held heads %0d, TC passes %0d, VC1 offer changes %0d",
         sent, killed_pops, bcast_copies, ido_passes, ro_passes, held_checks, tc_passes, offer_changes);
+    $display("broadcasts with some targets %0d, popped with none %0d, cycles checked under a hold %0d", partial_bcasts,
+             bcast_drops, hold_checks);
     if (bcast_copies == 0 || killed_pops == 0 || ido_passes == 0 || ro_passes == 0 || held_checks == 0
-        || tc_passes == 0 || offer_changes == 0) begin
+        || tc_passes == 0 || offer_changes == 0 || partial_bcasts == 0 || bcast_drops == 0 || hold_checks == 0) begin
       fail("a case was never exercised");
     end
     if (errors == 0) $display("1 passed, 0 failed");
