@@ -194,8 +194,37 @@ links, descriptors and VOQ next links in flops.
   eligibility registered before the kill may still be accepted, and the TLP
   then ends with an abort beat.
 - Broadcast messages (``desc.bcast``) go to a separate broadcast queue per
-  VC. Its head is offered to every downstream egress in ``bcast_pending``;
-  each accepted copy clears one bit and the entry is freed after the last.
+  VC. Only the upstream port's buffer receives them, and only it keeps
+  target sets. The target set of a broadcast is the set of downstream ports
+  reported up in its route stage. That stage is the cycle before the sop is
+  written, so the buffer takes the set from ``flush_q``. A multi-beat
+  broadcast keeps its set in a receipt register from its sop until it is
+  linked at its eop, and each linked broadcast keeps it in a register per
+  head entry.
+- In every cycle in which a downstream port is not reported up, its bit is
+  cleared in every stored target set and in the receipt register, and a set
+  written in that cycle is written without it.
+- The head of a broadcast queue is offered to the egresses in
+  ``bcast_pending``. The mask is loaded from the head's target set in the
+  cycle in which the broadcast becomes the head, from the entry register
+  that the queue keeps behind its head, so the load adds no cycle. Each
+  accepted copy clears one bit and the entry is freed after the last. A
+  port that goes down does not clear the head's bit, because a grant for it
+  may be in flight, and that copy is sunk at the port's ``cps_tx``.
+- A broadcast head with nothing pending (its target set was empty) is
+  popped by ``cps_buf`` itself in a cycle without an accepted pop on that VC,
+  once the walker is idle. Its entry, cells and credits come back through
+  the walker. The dequeue report carries ``deq_bcast`` and ``deq_killed``
+  and names the port's own egress, which none of its TLPs use, so the
+  ordering unit only retires the broadcast. The broadcast was still linked,
+  so a PME_Turn_Off is seen as usual.
+- A self pop (killed head, flushed request or empty broadcast) that has
+  waited ``POP_WAIT`` (8) cycles in a row behind accepted pops raises
+  ``pop_hold`` of its VC on ``cps_voq_if``. ``cps_ord`` registers it and then
+  loads no eligibility for that VC, so the last accept arrives two cycles
+  after the rise and the self pop goes at the latest in the fourth cycle of
+  the hold. The hold falls after the self pop. The checker asserts the rise
+  and the bound.
 - Dequeue happens in the cycle of the accept on ``cps_accept_if`` (the
   crossbar's answer to a grant). The popped TLP joins the stream of its VC.
   ``cps_voq_if.deq_*`` reports every pop in the same cycle.
@@ -214,10 +243,13 @@ links, descriptors and VOQ next links in flops.
   of such a TLP never carry ``eop``, because the crossbar takes the first
   ``eop`` as the TLP's end.
 - ``queued[e]`` is high while a queue of either VC holds a TLP for egress
-  ``e``, while a broadcast copy for ``e`` is pending, and from the sop to the
-  end of a TLP being received for ``e``. The last term covers a
-  store-and-forward TLP, which is linked only at its eop. ``cps_top`` ORs
-  the bit over the ingress ports for the up report.
+  ``e``, while a broadcast head has a copy for ``e`` pending, and from the
+  sop to the end of a TLP being received for ``e``. A broadcast being
+  received counts for the ports of its receipt register. The last term
+  covers a store-and-forward TLP, which is linked only at its eop. A linked
+  broadcast behind the head counts for no port, because a port that goes
+  down leaves its target set. ``cps_top`` ORs the bit over the ingress ports
+  for the up report.
 - The list state of the queues is held in arrays of ``2**LIST_W`` entries,
   so that every value of a list index reads an entry. Only the first
   ``NUM_EGRESS * NUM_CLS * LANES + 1`` are ever written, and the checker
@@ -350,7 +382,17 @@ at the end of this section.
   posted TLP ahead of it (a conservative summary).
 - Posted heads are never blocked by NP or Cpl.
 - Broadcast copies are ordered against each downstream egress's posted queue
-  in both directions.
+  in both directions. Per broadcast queue the unit keeps an enqueue count
+  and a retire count, and each TLP takes the enqueue count as its stamp. A
+  TLP for egress ``e`` may pass the head broadcast when ``bcast_pending[e]``
+  is low, so an egress that the head does not go to needs no special case.
+- A broadcast retires on a dequeue report with ``deq_bcast`` and either its
+  last pending copy or ``deq_killed``. The second is the buffer's self pop of
+  a broadcast with no target, reported on the port's own egress.
+- While ``pop_hold`` of a VC is high, registered inside the unit, the
+  eligibility of that VC loads as zero. An offer on VC1 keeps its entry
+  through the hold. The checkers assert that nothing is eligible in the
+  cycle after a held one.
 - A head is eligible when it is valid and not killed, ordering allows it,
   the egress has the credits of its link VC (``cps_credit_if``, registered
   inside ``cps_ord`` for timing, so two cycles old), and it was not
@@ -1101,6 +1143,15 @@ free record, the requests behind it in the same buffer wait as well, up to
 ``EGRESS_BUFFER_TLPS`` (16) TLPs, and the port is not reported up until that
 buffer has drained. Requests in other egress buffers and in the UR sets do
 not wait for it.
+
+A broadcast from the upstream port goes only to the downstream ports
+reported up in its route stage, and a port that stops being reported up
+leaves the target set of every broadcast linked behind the head of its
+queue. Only the copy pending at the head is flushed at the port's
+``cps_tx``, and it holds the port's report until it has gone, once. A
+broadcast therefore never delays the report of a port that was not up at
+its route stage, and a port never receives a broadcast routed before its
+link went down.
 
 In earlier design steps the crossbar was held on the beat that hands a
 request over, which closed a cycle through the local source's stream, and
