@@ -654,8 +654,89 @@ receives are never flushed. We built both with the findings below.
        it from coming up.
      - high
      - No fault for unicast TLPs, which are discarded or completed with UR
-       at the route stage and never queued for such a port. A broadcast
-       from port 0 queues a copy for every downstream port whatever its
-       report, so a steady stream of broadcasts can hold a port's report.
-       Listed as a known issue.
-     - not covered at the pins
+       at the route stage and never queued for such a port. Broadcasts
+       queued a copy for every downstream port whatever its report, and
+       now go only to the ports reported up in their route stage (see the
+       review of the broadcast target change below).
+     - ``bcast_link_return``
+
+Review of the broadcast target change
+-------------------------------------
+
+The copies of a broadcast went to every downstream port, and a copy for a
+port that was not reported up counted as held for it until its egress had
+sunk it. A broadcast every 17 cycles or more often so kept a returning port
+from ever being reported up. The changed plan takes each broadcast's
+targets from the ports reported up in its route stage, keeps them per head
+entry of the upstream port's buffer, loads the head's pending copies from
+them and lets the buffer pop a broadcast with no target itself. One
+reviewer who had no part in it checked it against the requirements, and we
+built it with the fixes below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R-C1
+     - Port 2 withholds posted credits, so broadcast B0 waits there with
+       B1, which targets port 1, linked behind it. Port 1's link goes
+       down for 30 cycles. Either B1 does not count as held for port 1,
+       which is then reported up and later gets B1's copy on its new
+       link, or it counts for every port while the list is not empty,
+       which brings the hang back whenever an egress is backlogged.
+     - high
+     - Fixed. A port's bit is cleared in every stored target set, and in
+       the target set of a broadcast being received, in every cycle in
+       which it is not reported up. The head's pending copy is still sunk
+       at the egress, since a grant for it may be on its way, and holds
+       the report until it has gone.
+     - ``bcast_stalled_flap``, ``unit.buf``
+   * - R-C2
+     - A PME_Turn_Off whose route stage falls after a port's report rose,
+       while its last beat at the pins came before it. The port gets a
+       copy and is not waited for, so the PME_TO_Ack may go upstream while
+       the copy is on its way.
+     - low
+     - No change. The interface specification waits for the ports
+       reported up when the last beat is at the pins and lets a TLP within
+       4 cycles of a change of report be routed either way. The port's
+       own PME_TO_Ack then ends in the switch.
+     - ``pme_turn_off_edge``
+   * - R-C3
+     - A broadcast with no target waits at the head of its list for a
+       cycle without an accepted pop on its VC, as a killed head does. A
+       steady run of one-beat TLPs from port 0 accepted one a cycle holds
+       it, and every broadcast behind it, for as long as the run lasts.
+     - low
+     - Fixed for every self-pop. One that has waited 8 cycles behind
+       accepted pops raises a hold to the ordering unit, which then
+       offers nothing new on that VC until the pop has gone.
+     - ``unit.buf``, ``unit.ord``
+   * - R-C4
+     - The planned test with every downstream port down checks an order
+       that cannot break, since every posted TLP from port 0 is discarded
+       at its route stage then.
+     - low
+     - The test keeps one port up and brings another back after the
+       broadcasts' route stages, and checks the order of what reaches
+       each.
+     - ``bcast_all_down``
+   * - R-C5
+     - Broadcasts every 17 cycles put one exactly on the report of a port
+       whose link came back, inside the window in which either outcome is
+       allowed, so a fixed expectation for it is wrong.
+     - low
+     - The tests expect copies only of broadcasts outside the window and
+       leave the rest to the reference model.
+     - ``bcast_link_return``, ``bcast_flap_random``
+   * - R-C6
+     - The target registers would sit in every port's buffer, while only
+       the upstream port receives broadcasts.
+     - low
+     - Built for the upstream port only.
+     - ``make lint``, ``make elab``

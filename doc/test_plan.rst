@@ -963,10 +963,14 @@ rx       decode, checks, routing tables, events, credits, against rules
          reported up, which must be Receiver Overflows that take no credit
 buf      random TLPs through both VCs, cut-through and store-and-forward,
          nullify and errors, stream back-pressure, against a queue model
-         with the VC1 queues per TC
+         with the VC1 queues per TC. Broadcasts with partial and empty
+         target sets, a port going down behind a held broadcast head, random
+         port changes under broadcasts, and the self pop hold under
+         back-to-back accepts on both VCs
 ord      ordering against a reference of the ordering table (within a TC on
-         VC1), with broadcasts, killed heads, and VC1 admission and guard band
-         refusals drawn at random. Egress credits are counted per link VC,
+         VC1), with broadcasts of random target sets (an empty one retired
+         unsent), killed heads, self pop holds, and VC1 admission and guard
+         band refusals drawn at random. Egress credits are counted per link VC,
          with VC0 heads of every TC at an egress with VC1 enabled and one
          without, and a head eligible without the credits of its link VC is
          an error. A VC1 offer that changes without a pop

@@ -68,13 +68,12 @@ contracts, the design review, the ordering model notes and the test plan.
 This tree is release 1.0. Every feature of the requirements is built and
 wired into `cps_top`, and `make test` passes every unit and top-level test
 of each build (small at seed 1, large at seed 11) but `throughput`, which
-misses its target. Known issues also lists three limits of the design: a
+misses its target. Known issues also lists two limits of the design: a
 TLP received on VC0 whose TC maps to VC1 holds the TLPs behind it in its
-queue while an egress's VC1 credits are in use, a steady stream of
-broadcasts can keep a returning port from being reported up, and a one-beat
-request held behind a parity error report while its port returns can have
-its UR completion sent to the port's new link. The last two were found by
-reading the design and are not tested. The release does not meet these
+queue while an egress's VC1 credits are in use, and a one-beat request held
+behind a parity error report while its port returns can have its UR
+completion sent to the port's new link. The second was found by reading the
+design and is not tested. The release does not meet these
 sign-off figures, each listed with its best figure under Known issues:
 
 | figure | target | best figure | make target |
@@ -554,16 +553,12 @@ does. The list below also holds what is not built or not run.
   VC would end the wait, at twice the VC0 queues and ordering counters. The
   interface specification states the wait and asks for VC1 to be enabled on
   every port that carries TCs mapped to VC1.
-- Link return: a broadcast from port 0 queues a copy for every downstream
-  port whether or not it is reported up, and the copy for a port that is not
-  restarts that port's drained run. A steady stream of broadcasts can so
-  keep a returning port from being reported up, and it takes no TLP until
-  then. No test covers this. A one-beat request from a port whose link
-  bounces can also sit in the crossbar's output register behind a parity
-  error report for the whole time the port is not reported up, and then
-  reach an egress buffer unmarked, so a later flush of that egress would
-  send its UR completion to the port's new link. This was found by reading
-  the design and is not tested.
+- Link return: a one-beat request from a port whose link bounces can sit
+  in the crossbar's output register behind a parity error report for the
+  whole time the port is not reported up, and then reach an egress buffer
+  unmarked, so a later flush of that egress would send its UR completion to
+  the port's new link. This was found by reading the design and is not
+  tested.
 - Received TLPs: the interface specification does not say which dwords the
   Header Log of a TLP with prefixes holds, and no test checks it. A poisoned configuration read of a switch
   function is performed, since it carries no data.
