@@ -59,7 +59,7 @@ report_results > $out/results.rpt
 report_estimate -path_count 4 > $out/estimate.rpt
 report_worst_slack -max -digits 1 > $out/worst_slack.rpt
 report_tns -max -digits 1 > $out/tns.rpt
-report_checks -group_path_count 400 -format end -digits 1 > $out/endpoints.rpt
+report_checks -group_path_count 40000 -format end -digits 1 > $out/endpoints.rpt
 report_checks -from [all_inputs] -group_path_count 5 -format end -digits 1 > $out/inputs.rpt
 report_checks -to [all_outputs] -group_path_count 5 -format end -digits 1 > $out/outputs.rpt
 report_checks -from [all_inputs] -format full -digits 1 > $out/input_path.rpt
