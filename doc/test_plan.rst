@@ -580,47 +580,45 @@ build. No TLP was held by the egress partners' credits, and the oldest
 waiting TLP of a stream is never held by ordering, so the held column is
 empty under this load. The egresses lack traffic rather than link time. An
 ingress held on average about 160 of its 784 VC0 data credits in the large
-build and about 29 of 332 in the small one, while the rest were on their way
+build and about 30 of 332 in the small one, while the rest were on their way
 back through the loop, and the partners offered 83 to 84 % of their links in
 the large build and 71 to 72 % in the small one.
 
 ======= ======= ======== ====== =============== ===== ============= ========
 build   egress  carried  idle   nothing queued  held  streams busy  matched
 ======= ======= ======== ====== =============== ===== ============= ========
-large   0       83.8     15.95  1.48            0.00  8.05          6.42
-large   1       83.3     16.37  2.25            0.00  7.97          6.15
-large   2       85.0     14.73  1.94            0.00  6.90          5.89
-large   3       81.8     17.92  2.14            0.00  9.23          6.55
-large   4       84.2     15.48  1.65            0.00  7.32          6.51
-large   5       84.1     15.65  1.52            0.00  7.79          6.35
-large   6       83.4     16.35  2.29            0.00  7.71          6.35
-large   7       84.6     15.13  1.90            0.00  6.93          6.30
-small   0       71.3     29.59  18.72           0.00  5.97          4.90
-small   1       71.5     29.49  18.63           0.00  5.93          4.93
-small   2       72.1     28.95  16.99           0.00  6.62          5.34
-small   3       71.4     29.69  17.20           0.00  7.08          5.41
+large   0       83.5     16.21  1.64            0.00  8.32          6.26
+large   1       86.4     13.29  1.18            0.00  6.14          5.96
+large   2       84.0     15.74  2.13            0.00  7.50          6.11
+large   3       83.3     16.46  1.94            0.00  7.96          6.56
+large   4       83.7     16.00  1.58            0.00  8.11          6.31
+large   5       82.1     17.56  2.30            0.00  8.68          6.58
+large   6       82.6     17.07  2.28            0.00  8.16          6.63
+large   7       83.8     15.87  1.68            0.00  7.94          6.25
+small   0       71.1     29.87  18.71           0.00  6.30          4.86
+small   1       73.1     27.86  17.72           0.00  5.88          4.25
+small   2       70.5     30.47  20.06           0.00  5.79          4.61
+small   3       70.5     30.54  18.83           0.00  6.46          5.25
 ======= ======= ======== ====== =============== ===== ============= ========
 
 The figures of ``throughput`` over seeds 1 to 3, and the seed of ``make
 test`` for the large build, were as follows, each from ``make
 build/BUILD/results/top.throughput.result BUILD=BUILD SEED=n``. The lowest
-egress of the checked load moves by up to two points from seed to seed over
-100,000 cycles. The whole run, compile included, took 1 to 2.7 minutes in
-the large build and 0.5 to 1.6 minutes in the small one on the shared
-machine.
+egress of the checked load moves by up to three points from seed to seed
+over 100,000 cycles.
 
 ======= ====== ======================= ======= ============ ============
 build   seed   VC0, 600 ns loop        average permutation  TC mix, no
                (lowest, egress)                 (lowest)     ingress loop
                                                              (lowest)
 ======= ====== ======================= ======= ============ ============
-large   1      81.8 %, 3               83.8 %  99.4 %       94.3 %
-large   2      82.9 %, 3               83.7 %  99.4 %       89.4 %
-large   3      81.6 %, 4               83.5 %  99.4 %       90.1 %
-large   11     81.9 %, 1               83.9 %  99.5 %       91.5 %
-small   1      71.3 %, 0               71.6 %  80.9 %       92.7 %
-small   2      69.5 %, 0               71.7 %  80.5 %       89.3 %
-small   3      69.9 %, 0               71.6 %  80.7 %       94.5 %
+large   1      82.1 %, 5               83.7 %  99.3 %       93.0 %
+large   2      81.4 %, 6               83.7 %  99.4 %       89.5 %
+large   3      82.5 %, 1               83.6 %  99.4 %       92.1 %
+large   11     81.8 %, 3               83.6 %  99.4 %       90.6 %
+small   1      70.5 %, 3               71.3 %  80.7 %       90.1 %
+small   2      67.9 %, 1               71.2 %  80.7 %       89.6 %
+small   3      70.2 %, 0               71.6 %  80.7 %       92.9 %
 ======= ====== ======================= ======= ============ ============
 
 ================== ==========================================================

@@ -78,9 +78,9 @@ sign-off figures, each listed with its best figure under Known issues:
 
 | figure | target | best figure | make target |
 | --- | --- | --- | --- |
-| clock at the slow corner | 533 MHz (1875 ps) | -570 ps worst setup slack, small build (OpenSTA); -1301 ps in the synthesis report of the large build's worst unit | `make synth-check`, `make synth` |
+| clock at the slow corner | 533 MHz (1875 ps) | -676.5 ps worst setup slack, small build (OpenSTA); -1238 ps in the synthesis report of the large build's worst unit | `make synth-check`, `make synth` |
 | unit layouts | no negative setup slack at either corner | every unit misses at the slow corner, by 20.2 to 699.8 ps in the small build and 114.5 to 1039.9 ps in the large one | `make pnr` |
-| throughput, full random VC0 load, 600 ns credit loop | at least 90 % at the lowest egress | 81.9 % large, 71.3 % small | `make test` (test `throughput`) |
+| throughput, full random VC0 load, 600 ns credit loop | at least 90 % at the lowest egress | 81.8 % large, 70.5 % small | `make test` (test `throughput`) |
 | line and branch coverage, large build | 90 % each | 91.5 % of lines, 89.0 % of branches | `make coverage` |
 
 The known-issues list holds `throughput` in both builds, in the simulator
@@ -146,10 +146,10 @@ The figures below come from this tree, the large ones from
 | figure | target | large | small | measured by |
 | --- | --- | --- | --- | --- |
 | latency, first header beat in to first beat out | at most 14 cycles | 12 cycles | 12 cycles | `make test` (test `latency`) |
-| throughput, lowest egress, every TLP on TC0, destinations drawn per TLP, 600 ns credit loop, 100,000 cycles after the queues fill | at least 90 % | 81.9 % (egress 1), 83.9 % on average | 71.3 % (egress 0), 71.6 % on average | `make test` (test `throughput`) |
-| the same at seeds 1, 2 and 3 | at least 90 % | 81.8 %, 82.9 %, 81.6 % | 71.3 %, 69.5 %, 69.9 % | `make build/BUILD/results/top.throughput.result BUILD=BUILD SEED=n` |
-| throughput, lowest egress, every TLP on TC0, destinations in a permutation, 600 ns credit loop, 20,000 cycles | for information | 99.5 % | 80.9 % | `make test` (test `throughput`) |
-| throughput, lowest egress, TC0 60 % and else any TC, destinations drawn per TLP, CREDITS_ALLOCATED seen at once at the ingress, 20,000 cycles | for information | 91.5 % | 92.7 % | `make test` (test `throughput`) |
+| throughput, lowest egress, every TLP on TC0, destinations drawn per TLP, 600 ns credit loop, 100,000 cycles after the queues fill | at least 90 % | 81.8 % (egress 3), 83.6 % on average | 70.5 % (egress 3), 71.3 % on average | `make test` (test `throughput`) |
+| the same at seeds 1, 2 and 3 | at least 90 % | 82.1 %, 81.4 %, 82.5 % | 70.5 %, 67.9 %, 70.2 % | `make build/BUILD/results/top.throughput.result BUILD=BUILD SEED=n` |
+| throughput, lowest egress, every TLP on TC0, destinations in a permutation, 600 ns credit loop, 20,000 cycles | for information | 99.4 % | 80.7 % | `make test` (test `throughput`) |
+| throughput, lowest egress, TC0 60 % and else any TC, destinations drawn per TLP, CREDITS_ALLOCATED seen at once at the ingress, 20,000 cycles | for information | 90.6 % | 90.1 % | `make test` (test `throughput`) |
 | header-only TLPs of one class taken by one egress | one a cycle | 1.000 a cycle | 1.000 a cycle | `make test` (test `header_flood`) |
 | one-dword reads from one ingress spread over three idle egresses | at least 90 % of what the ingress pins can carry | 99.9 % (67.7 % of the link) | 99.9 % | `make test` (test `m8_spread`) |
 | longest wait of a declined head until its accept | at most 9,216 cycles large, 5,120 small | 268 cycles | 250 cycles | `make test` (test `bounded_wait`) |
@@ -171,11 +171,11 @@ their 320-cycle loop in it.
 
 Both builds miss the target under the loop, and `throughput` fails in
 both. The egresses lack traffic rather than link time. An ingress holds on
-average about 160 of its 784 VC0 data credits in the large build and 29 of
+average about 160 of its 784 VC0 data credits in the large build and 30 of
 332 in the small one, the rest are on their way back through the loop, and
 the partners offer 83 to 84 % of their links in the large build and 71 to
 72 % in the small one. No TLP waited for an egress partner's credit. The
-lowest egress moves by up to 2 points between seeds at this window.
+lowest egress moves by up to 3 points between seeds at this window.
 
 The small build runs 10,000 VC1 TLPs in `schedule` to keep its
 run short. A one-dword read takes a whole 256-bit beat but only 20 bytes of
@@ -190,8 +190,8 @@ netlist with ideal clocks and wires taken from fan-out, and its layout
 estimate adds wires, a clock tree and port buffers (see `tools/`). OpenSTA
 times the same netlist with ideal clocks and no wires. The small build's
 figures below are of the RTL of this tree, synthesized whole with two
-threads in 17 minutes and 4.3 GB, with the port constraints of Port
-constraints.
+threads in 4.5 minutes and 4.4 GB on a lightly loaded machine, with the
+port constraints of Port constraints.
 
 The whole large build held 7.2 GB after 18 minutes, still before mapping,
 and we ended it there to keep within the 8 GB that we allow a run on the
@@ -200,13 +200,13 @@ alone as in the layout flow (see Layout) in at most 1.2 GB.
 
 | figure | make target | small |
 | --- | --- | --- |
-| worst setup slack, synthesis report | `make synth` | -1215 ps |
-| worst setup slack, synthesis layout estimate | `make synth` | -723 ps |
-| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -570 ps |
-| worst hold slack, OpenSTA on the same netlist | `make synth-check` | 7.5 ps |
-| cells | `make synth` | 749,851 |
-| registers | `make synth` | 142,030 |
-| area | `make synth` | 130,834 um² |
+| worst setup slack, synthesis report | `make synth` | -1324.5 ps |
+| worst setup slack, synthesis layout estimate | `make synth` | -898 ps |
+| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -676.5 ps |
+| worst hold slack, OpenSTA on the same netlist | `make synth-check` | 9.8 ps |
+| cells | `make synth` | 749,800 |
+| registers | `make synth` | 142,312 |
+| area | `make synth` | 130,722 um² |
 | macros | `make synth` | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
 
 ### Units of the small build
@@ -219,19 +219,19 @@ over the four ports.
 
 | instance | cells | registers | macros | make target |
 | --- | --- | --- | --- | --- |
-| `u_rx` (4) | 25,814 | 5,823 | 0 | `make synth-units` |
-| `u_buf` (4) | 361,112 | 75,871 | 28 | `make synth-units` |
-| `u_ord` (4) | 114,716 | 10,429 | 0 | `make synth-units` |
-| `u_tx` (4) | 40,210 | 9,658 | 24 | `make synth-units` |
-| `u_tas` (4, `cps_tas_egress`) | 130,546 | 26,010 | 0 | `make synth-units` |
-| `u_xbar` | 36,137 | 6,187 | 0 | `make synth-units` |
-| `u_cfg` | 23,790 | 5,874 | 0 | `make synth-units` |
-| `u_rst` | 773 | 29 | 0 | `make synth-units` |
-| `u_pm` | 4,912 | 975 | 0 | `make synth-units` |
-| `u_sched_common` | 5,440 | 792 | 0 | `make synth-units` |
-| `u_local_tas` | 978 | 62 | 0 | `make synth-units` |
-| top (return registers, clock gates, glue) | 5,423 | 320 | 0 | `make synth-units` |
-| total | 749,851 | 142,030 | 52 | `make synth` |
+| `u_rx` (4) | 25,911 | 5,823 | 0 | `make synth-units` |
+| `u_buf` (4) | 363,932 | 76,145 | 28 | `make synth-units` |
+| `u_ord` (4) | 112,794 | 10,437 | 0 | `make synth-units` |
+| `u_tx` (4) | 39,913 | 9,658 | 24 | `make synth-units` |
+| `u_tas` (4, `cps_tas_egress`) | 129,417 | 26,009 | 0 | `make synth-units` |
+| `u_xbar` | 36,892 | 6,187 | 0 | `make synth-units` |
+| `u_cfg` | 23,454 | 5,875 | 0 | `make synth-units` |
+| `u_rst` | 776 | 29 | 0 | `make synth-units` |
+| `u_pm` | 4,873 | 975 | 0 | `make synth-units` |
+| `u_sched_common` | 5,392 | 792 | 0 | `make synth-units` |
+| `u_local_tas` | 964 | 62 | 0 | `make synth-units` |
+| top (return registers, clock gates, glue) | 5,482 | 320 | 0 | `make synth-units` |
+| total | 749,800 | 142,312 | 52 | `make synth` |
 
 ### Units of the large build
 
@@ -248,8 +248,8 @@ netlists.
 | module (instance) | cells | registers | instances | total cells | total registers | WNS, synthesis report |
 | --- | --- | --- | --- | --- | --- | --- |
 | `cps_rx` (`u_rx`) | 12,370 | 2,028 | 8 | 98,960 | 16,224 | -197 ps |
-| `cps_buf` (`u_buf`) | 117,800 | 22,159 | 8 | 942,400 | 177,272 | -1301 ps |
-| `cps_ord` (`u_ord`) | 66,870 | 6,385 | 8 | 534,960 | 51,080 | -617 ps |
+| `cps_buf` (`u_buf`) | 120,126 | 22,734 | 8 | 961,008 | 181,872 | -1238 ps |
+| `cps_ord` (`u_ord`) | 67,261 | 6,387 | 8 | 538,088 | 51,096 | -648 ps |
 | `cps_tx` (`u_tx`) | 12,890 | 3,078 | 8 | 103,120 | 24,624 | -174 ps |
 | `cps_tas_egress` (`u_tas`) | 26,759 | 2,759 | 8 | 214,072 | 22,072 | -743 ps |
 | `cps_xbar` (`u_xbar`) | 113,705 | 15,397 | 1 | 113,705 | 15,397 | -873 ps |
@@ -258,7 +258,7 @@ netlists.
 | `cps_pm` (`u_pm`) | 9,143 | 1,854 | 1 | 9,143 | 1,854 | -280 ps |
 | `cps_tas_common` (`u_sched_common`) | 17,688 | 1,977 | 1 | 17,688 | 1,977 | -813 ps |
 | `cps_tas` (`u_local_tas`) | 4,273 | 93 | 1 | 4,273 | 93 | -69 ps |
-| sum of the units | | | | 2,084,025 | 320,426 | |
+| sum of the units | | | | 2,105,761 | 325,042 | |
 
 The macros of the units add up to those of a whole large build: 16
 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28,
@@ -269,21 +269,23 @@ fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28,
 The ten register groups below have the worst setup slack in the synthesis
 report (`make synth BUILD=small`, one path for each group, gathered over
 the port instances). OpenSTA puts the worst path of the same netlist at
--570 ps, from the crossbar stream's wait age into the fetch of port 3's VC0
-stream (`make synth-check BUILD=small`).
+-676.5 ps, from the entry status of port 0's VC1 store into the descriptor
+register of port 0's VC1 ordering unit (`make synth-check BUILD=small`).
+The synthesis report keeps the local scheduler (`u_local_tas`) apart from
+the egress schedulers (`g_sched[]`).
 
 | slack | from | to |
 | --- | --- | --- |
-| -1215 ps | `u_xbar.g_stream[].u_stream.track_age` | `g_port[].u_buf.g_vc[].u_vc.u_stream.slot_fetched` |
-| -1167 ps | `u_xbar.g_stream[].u_stream.track_age` | `g_port[].u_buf.g_vc[].u_vc.u_stream.fetch_beat` |
-| -1165 ps | `u_xbar.g_stream[].u_stream.track_age` | `g_port[].u_buf.g_vc[].u_vc.u_stream.last_free` |
-| -1165 ps | `u_xbar.g_stream[].u_stream.track_age` | `g_port[].u_buf.g_vc[].u_vc.u_stream.tag_beat` |
-| -1131 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_ord.u_vc1.desc_q` |
-| -1089 ps | `u_xbar.g_stream[].u_stream.track_age` | `g_port[].u_buf.g_vc[].u_vc.cell_free_index_q` |
-| -1079 ps | `u_xbar.g_stream[].u_stream.track_age` | `g_port[].u_buf.g_vc[].u_vc.u_stream.tag_count` |
-| -1072 ps | `u_xbar.g_stream[].u_stream.track_age` | `g_port[].u_buf.g_vc[].u_vc.cell_free_valid_q` |
-| -1059 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_ord.u_vc1.stored_q` |
-| -1037 ps | `u_xbar.g_stream[].u_stream.track_age` | `g_port[].u_buf.g_vc[].u_vc.u_stream.fetch_cell` |
+| -1324.5 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_ord.u_vc1.desc_q` |
+| -1250.4 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_ord.u_vc1.stored_q` |
+| -1131.9 ps | `u_local_tas.gnt.gnt_valid` | `g_port[].u_ord.u_vc1.stored_q` |
+| -1116.3 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_ord.u_vc1.offer_entry_q` |
+| -1115.2 ps | `u_local_tas.gnt.gnt_valid` | `g_port[].u_ord.u_vc1.desc_q` |
+| -1036.0 ps | `u_xbar.g_stream[].u_stream.track_valid` | `g_port[].u_buf.g_vc[].u_vc.u_stream.slot_fetched` |
+| -1024.6 ps | `u_local_tas.gnt.gnt_src` | `g_port[].u_buf.g_vc[].u_vc.u_stream.fetch_beat` |
+| -1017.3 ps | `u_local_tas.gnt.gnt_src` | `g_port[].u_buf.g_vc[].u_vc.u_stream.slot_fetched` |
+| -1015.0 ps | `u_xbar.g_stream[].u_stream.track_valid` | `g_port[].u_buf.g_vc[].u_vc.u_stream.fetch_beat` |
+| -1014.6 ps | `g_sched[].u_tas.u_tas.gnt.gnt_src` | `g_port[].u_buf.g_vc[].u_vc.u_stream.slot_fetched` |
 
 ### Clock gates
 
@@ -291,7 +293,7 @@ The clock gate wrapper `cps_clock_gate` is the platform's integrated clock
 gate in synthesis and a latch with an AND gate in simulation and lint. The
 small netlist holds one such cell for each of the four receive slices, and
 the synthesis report checks its enable against the rising clock. The
-enable meets that check with 607.8 ps to spare (`make synth`), and its
+enable meets that check with 522.1 ps to spare (`make synth`), and its
 latest input is `rx_valid` at the pins. OpenSTA was not asked for this
 check on this netlist. The buffer's credit
 returns reach the gate through a register on the free clock
@@ -395,9 +397,9 @@ no wires). `cps_ord` and `cps_tas` have none, and those of `cps_rx` meet.
 | `cps_xbar` | `acc[].*`, `egr[].acc_*`, `gnt[].gnt_acc` | `gnt[].gnt_*` | -514.8 ps |
 | `cps_xbar` | `tx_event_ack` | `tx_event_valid` | -512.4 ps |
 | `cps_xbar` | `strm[].ready` | `src_rst_n`, `egr[].ready` | -434.7 ps |
-| `cps_buf` | `ing.ret_data`, `ing.ret_hdr` | `ing.wr_*`, `ing.end_*`, `strm[].ready` | -610.4 ps |
-| `cps_buf` | `voq.deq_*` | `acc.*` | -578.5 ps |
-| `cps_buf` | `voq.enq_*` | `ing.wr_*`, `ing.end_*` | -369.0 ps |
+| `cps_buf` | `ing.ret_data`, `ing.ret_hdr` | `ing.wr_*`, `ing.end_*`, `strm[].ready` | -609.0 ps |
+| `cps_buf` | `voq.deq_*` | `acc.*` | -580.9 ps |
+| `cps_buf` | `voq.enq_*` | `ing.wr_*`, `ing.end_*` | -425.2 ps |
 
 The credit returns of `cps_buf` (`ing.ret_data` and `ing.ret_hdr`) end in a
 register of the top, so their real room is what the receive slice leaves
@@ -428,13 +430,16 @@ of paths from inputs to outputs given apart from that of all other paths
 ("none" where a unit has no such path). The equivalence column is the
 verdict of `make equivalence` on the routed netlist. Cells count the
 standard cells without fillers and taps, hold buffers included. `cps_buf`
-and `cps_xbar` were laid out whole.
+and `cps_xbar` were laid out whole. `cps_buf` and `cps_ord` of both builds
+were laid out again after the change of their interface for broadcast
+targets, and the RTL of the other units has not changed since their
+layouts.
 
 | build | unit | layout check | WC setup / hold WNS (ps) | BC setup / hold WNS (ps) | WC setup WNS, inputs to outputs / other paths (ps) | BC setup WNS, inputs to outputs / other paths (ps) | DRC | unrouted | cells (layout) | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| small | `cps_buf` | setup -670.3 ps at WC, setup -363.4 ps at BC | -670.3 / 37.4 | -363.4 / 2.1 | -670.3 / -554.0 | -363.4 / 148.3 | 0 | 0 | 131,505 | equivalent |
+| small | `cps_buf` | setup -653.3 ps at WC, setup -353.8 ps at BC | -653.3 / 44.0 | -353.8 / 2.6 | -653.3 / -565.8 | -353.8 / 150.0 | 0 | 0 | 134,449 | equivalent |
 | small | `cps_cfg` | setup -316.6 ps at WC, setup -186.2 ps at BC | -316.6 / 48.1 | -186.2 / 13.5 | -316.6 / 12.1 | -186.2 / 442.3 | 0 | 0 | 44,899 | equivalent |
-| small | `cps_ord` | setup -408.3 ps at WC | -408.3 / 42.1 | 245.2 / 13.9 | none / -408.3 | none / 245.2 | 0 | 0 | 54,571 | equivalent |
+| small | `cps_ord` | setup -447.6 ps at WC | -447.6 / 36.2 | 224.3 / 14.2 | none / -447.6 | none / 224.3 | 0 | 0 | 56,612 | equivalent |
 | small | `cps_pm` | setup -300.2 ps at WC, setup -175.4 ps at BC | -300.2 / 45.3 | -175.4 / 16.7 | -300.2 / 18.8 | -175.4 / 460.3 | 0 | 0 | 7,467 | equivalent |
 | small | `cps_rst` | setup -143.2 ps at WC, setup -94.0 ps at BC | -143.2 / 46.9 | -94.0 / 19.0 | -143.2 / 569.5 | -94.0 / 737.7 | 0 | 0 | 218 | equivalent |
 | small | `cps_rx` | setup -83.6 ps at WC | -83.6 / 42.2 | 41.0 / 15.7 | -55.2 / -83.6 | 41.0 / 421.8 | 0 | 0 | 11,819 | equivalent |
@@ -443,9 +448,9 @@ and `cps_xbar` were laid out whole.
 | small | `cps_tas_egress` | setup -625.7 ps at WC, setup -338.9 ps at BC | -625.7 / 33.2 | -338.9 / 2.4 | -625.7 / -542.1 | -338.9 / 190.3 | 0 | 0 | 50,537 | equivalent |
 | small | `cps_tx` | setup -167.6 ps at WC, setup -108.2 ps at BC | -167.6 / 42.0 | -108.2 / 18.1 | -167.6 / 9.4 | -108.2 / 465.7 | 0 | 0 | 16,838 | equivalent |
 | small | `cps_xbar` | setup -612.8 ps at WC, setup -329.7 ps at BC | -612.8 / 30.9 | -329.7 / 2.8 | -612.8 / -426.7 | -329.7 / 241.1 | 0 | 0 | 60,276 | equivalent |
-| large | `cps_buf` | setup -914.0 ps at WC, setup -478.7 ps at BC | -914.0 / 34.2 | -478.7 / 2.8 | -914.0 / -901.2 | -478.7 / 11.7 | 0 | 0 | 166,674 | equivalent |
+| large | `cps_buf` | setup -834.5 ps at WC, setup -443.8 ps at BC | -834.5 / 40.7 | -443.8 / 1.3 | -834.5 / -796.0 | -443.8 / 61.6 | 0 | 0 | 168,552 | equivalent |
 | large | `cps_cfg` | setup -505.9 ps at WC, setup -272.6 ps at BC | -505.9 / 41.7 | -272.6 / 6.4 | -505.9 / -336.0 | -272.6 / 208.7 | 0 | 0 | 77,309 | equivalent |
-| large | `cps_ord` | setup -511.7 ps at WC | -511.7 / 40.2 | 172.9 / 15.1 | none / -511.7 | none / 172.9 | 0 | 0 | 95,279 | equivalent |
+| large | `cps_ord` | setup -544.2 ps at WC | -544.2 / 39.5 | 153.8 / 14.6 | none / -544.2 | none / 153.8 | 0 | 0 | 95,033 | equivalent |
 | large | `cps_pm` | setup -317.0 ps at WC, setup -185.5 ps at BC | -317.0 / 43.7 | -185.5 / 17.7 | -317.0 / 24.4 | -185.5 / 470.7 | 0 | 0 | 13,721 | equivalent |
 | large | `cps_rst` | setup -145.7 ps at WC, setup -95.0 ps at BC | -145.7 / 11.9 | -95.0 / 5.7 | -145.7 / 606.1 | -95.0 / 754.6 | 0 | 0 | 416 | equivalent |
 | large | `cps_rx` | setup -114.5 ps at WC | -114.5 / 38.1 | 39.6 / 13.9 | -49.3 / -114.5 | 39.6 / 405.9 | 0 | 0 | 19,311 | equivalent |
@@ -462,13 +467,14 @@ misses setup at the slow corner, and most at the fast corner too.
 - Paths from an input to an output set the worst slack of most units. They
   have no room under the port budgets (see Port constraints), and only the
   assembled paths, which were not timed, can tell whether they fit.
-- Among the other paths, the misses start at inputs from other units,
+- Among the other paths, most misses start at inputs from other units,
   which now arrive 937.5 ps into the cycle. They are the worst paths of the
-  whole build cut at a unit boundary: the accept into the ingress stream's
-  fetch in `cps_buf` (-554.0 ps), the scheduler configuration into the
+  whole build cut at a unit boundary: the ingress store's entry state into
+  the VOQ dequeue outputs in `cps_buf` (-565.8 ps small, from a register
+  to an output), the scheduler configuration into the
   guard band in `cps_tas_egress` (-542.1 ps), the grants into the stream's wait
   state in `cps_xbar` (-426.7 ps), the VOQ's TC descriptors into the VC1
-  ordering unit's offer in `cps_ord` (-408.3 ps small, -511.7 ps large),
+  ordering unit's offer in `cps_ord` (-447.6 ps small, -544.2 ps large),
   the bridge windows into route stage 1 in `cps_rx` (-83.6 ps small,
   -114.5 ps large), and the egress credit report into the grant in `cps_tas`
   (-20.2 ps small, -319.6 ps large) and in the large `cps_tas_egress`
@@ -483,11 +489,11 @@ utilizations for the same reason. The large `cps_xbar` and `cps_buf` took
 12 and 5 minutes of layout on two threads. The worst other path of the
 large `cps_xbar` runs from an egress's queue head to a stream's ready
 output, and that of the large `cps_buf` from the ingress store's entry
-status to the VOQ dequeue outputs (-901.2 ps), both to outputs that face
+state to the VOQ dequeue outputs (-796.0 ps), both to outputs that face
 other units.
 
 `make netlist-test BUILD=small` on the `make synth BUILD=small` netlist of
-this tree (749,851 cells) passed `smoke` and `reset`, in which every control
+this tree (749,800 cells) passed `smoke` and `reset`, in which every control
 output is known in each of the 64 cycles after a reset from unknown register
 and memory contents. The netlist runs the testbench without its cover
 points, which sample inner RTL signals that a flat netlist does not have.
@@ -501,15 +507,16 @@ are listed by build in `dv/tests/cases/known_issues.list` (see the test
 plan), and do not fail their make targets, while a listed entry that passes
 does. The list below also holds what is not built or not run.
 
-- Timing: the small build misses 533 MHz at the slow corner by 1215 ps in
-  the synthesis report, 723 ps in its layout estimate and 570 ps in OpenSTA
-  (figures and paths in Synthesis and layout). The worst paths run from the
-  crossbar stream's wait age into the ingress buffer's fetch, and from the
-  ingress store's entry status into the registered offer of the VC1
-  ordering unit. Cutting the wait age from the fetch needs a third queue
-  slot in the stream, the buffer and the scheduler's copy of the queue. The
+- Timing: the small build misses 533 MHz at the slow corner by 1324.5 ps
+  in the synthesis report, 898 ps in its layout estimate and 676.5 ps in
+  OpenSTA (figures and paths in Synthesis and layout). The worst paths run
+  from the ingress store's entry status, and from the local scheduler's
+  grant, into the registered offer of the VC1 ordering unit, and from the
+  crossbar stream's state and the grants into the ingress buffer's fetch.
+  Cutting the stream's wait state from the fetch needs a third queue slot
+  in the stream, the buffer and the scheduler's copy of the queue. The
   large build was synthesized by unit only. Its worst unit is `cps_buf`
-  (-1301 ps in the synthesis report), then `cps_xbar`, `cps_tas_common`,
+  (-1238 ps in the synthesis report), then `cps_xbar`, `cps_tas_common`,
   `cps_tas_egress` and `cps_ord`. The whole large build held 7.2 GB in
   synthesis before mapping and was ended there, to stay within 8 GB.
   OpenSTA was not run on the large units of this tree.
@@ -531,7 +538,7 @@ does. The list below also holds what is not built or not run.
   for the links and no reset value per slot, which took the small build from
   655,740 to 620,768 cells on its own. The VC1 queues and ordering per TC
   then added state (about 3,700 list flops per port on VC1 in the large
-  build), and the small build now has 749,851 cells. The first estimate that
+  build), and the small build now has 749,800 cells. The first estimate that
   two thirds of the gates sat in the cell bookkeeping was a count printed
   early in synthesis, not a measurement of the netlist.
 - Link-down flush: requests that were already in the down port's egress
@@ -587,7 +594,7 @@ does. The list below also holds what is not built or not run.
   may have overflowed the receive buffer; the testbench's own check of
   CREDITS_ALLOCATED catches such a loss at the end of a test.
 - Throughput: under full random VC0 load with a 600 ns credit loop the
-  lowest egress reaches 81.9 % in the large build and 71.3 % in the small
+  lowest egress reaches 81.8 % in the large build and 70.5 % in the small
   one against the 90 % target (`make test`, test `throughput`, listed in
   both builds). The ingress partners hold most of the advertised VC0 data
   credits in the loop (376 PD and CplD credits cover 382 ns of a Gen4 x8
