@@ -28,8 +28,8 @@ transaction-layer interfaces of its ports and the data link layers.
   per egress, VC and class, and on VC1 also per TC, cut-through with a spare
   pool so that a nullified TLP never takes the space of the next one.
 - Producer-consumer ordering with posted stamps and sticky reached bits, RO
-  and IDO, broadcasts ordered on every downstream port, and posted order kept
-  per TC on VC1.
+  and IDO, broadcasts sent to the downstream ports reported up and ordered
+  on each, and posted order kept per TC on VC1.
 - Grant and accept matching with credits reserved at the grant and header
   credits counted, one read stream per VC per ingress that takes one-beat
   TLPs at one a cycle, a stated bound on the wait of every eligible head,
@@ -616,8 +616,8 @@ does. The list below also holds what is not built or not run.
   minutes 42 seconds with four jobs under a load of about 40. The VC1 ordering unit
   is proved at 4 entries without broadcasts and at 2 entries with them. At
   8 entries without broadcasts PDR had not finished after 15 minutes, and
-  at 4 entries with broadcasts after 10. Killed broadcasts are left out of
-  its proof. The credit proof is bounded to 6 cycles.
+  at 4 entries with broadcasts after 10. Its proof pops a broadcast unsent
+  only when the broadcast has no target, as the buffer does. The credit proof is bounded to 6 cycles.
 - Verilator: `make coverage` on this tree ran every top-level and unit test
   of both builds under Verilator (small at seed 1, large at seed 11), and
   every run passes but `throughput`. Lines and branches reach 91.7 % and
