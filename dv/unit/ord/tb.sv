@@ -1075,7 +1075,12 @@ module tb;
         end
       end
     end
-    run(60);
+    // One posted queue is granted at most every other cycle, so three egresses are filled
+    for (int e = 1; e <= 3; e++) begin
+      force_egress = e;
+      run(20);
+    end
+    force_egress = 1;
     force_cls = -1;
     sent_start = sent_vc;
     run(8);
