@@ -115,9 +115,12 @@ then runs four lanes at once:
 `make test` one after another. Every step runs even when another has failed.
 Each step writes its log to `build/ci/` and its time and exit status to
 `build/ci-steps.txt`, and a failed step fails the run. On a clean clone of
-this tree with an empty home folder it passed in 45 minutes on an 8-core
-machine that also ran layouts, most of it in the two coverage lanes. The
-file lists are
+this tree with an empty home folder, on an 8-core machine that also ran
+other simulations, lint, elab, formal, mutants and both builds' `make test`
+passed within 15 minutes, and after 68 minutes the two coverage lanes had
+run every test under Verilator, each passing but the listed `throughput`,
+and were still merging their coverage. Their line and branch figures in
+Known issues are from the previous tree. The file lists are
 `rtl/cps_large.f` and `rtl/cps_small.f`. The team's tool commands and their
 versions are kept in `tools/` (see the Tools notes there).
 
@@ -618,10 +621,11 @@ does. The list below also holds what is not built or not run.
   8 entries without broadcasts PDR had not finished after 15 minutes, and
   at 4 entries with broadcasts after 10. Its proof pops a broadcast unsent
   only when the broadcast has no target, as the buffer does. The credit proof is bounded to 6 cycles.
-- Verilator: `make coverage` on this tree ran every top-level and unit test
-  of both builds under Verilator (small at seed 1, large at seed 11), and
-  every run passes but `throughput`. Lines and branches reach 91.7 % and
-  91.1 % in the small build, and 91.5 % and 89.0 % in the large one, whose
+- Verilator: `make coverage` ran every top-level and unit test of both
+  builds under Verilator (small at seed 1, large at seed 11), and every run
+  of this tree passes but `throughput`. On the tree before the broadcast
+  target change, lines and branches reached 91.7 % and 91.1 % in the small
+  build, and 91.5 % and 89.0 % in the large one, whose
   branch coverage misses the 90 % target. The cover point `egress_full` is
   hit in neither build, so no test fills an egress buffer to its limit, and
   `window_rewrite_in_flight` is hit in the small build only.
