@@ -171,16 +171,23 @@ module cps_buf_voq
   cls_e                  kill_cls;
   logic [      TC_W-1:0] kill_tc;
 
+  // A broadcast with no copy pending goes ahead of every killed head, so that its decision, made a
+  // cycle early from registered state, masks the search and adds no level after it. With nothing
+  // found the search names the broadcast list and egress 0, which is the upstream port's own
+  // egress, the only port with such broadcasts.
+  logic bcast_drop;
+
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      kill_candidate[queue] = list_count[queue] != '0 && kill_age[queue] == KILL_AGE
+      kill_candidate[queue] = !bcast_drop && list_count[queue] != '0 && kill_age[queue] == KILL_AGE
           && (entry_killed[list_head[queue]] ? kill_ready : flush_head[queue] && entry_stored[list_head[queue]]);
     end
   end
 
   always_comb begin
     kill_found = 1'b0;
-    kill_egress = PORT_W'(PORT);
+    kill_list = LIST_W'(BCAST_LIST);
+    kill_egress = '0;
     kill_cls = CLS_P;
     kill_tc = '0;
     for (int egress = NUM_EGRESS - 1; egress >= 0; egress--) begin
@@ -188,6 +195,7 @@ module cps_buf_voq
         for (int lane = LANES - 1; lane >= 0; lane--) begin
           if (kill_candidate[(egress*NUM_CLS+cls)*LANES+lane]) begin
             kill_found = 1'b1;
+            kill_list = LIST_W'((egress * NUM_CLS + cls) * LANES + lane);
             kill_egress = PORT_W'(egress);
             kill_cls = cls_e'(cls);
             kill_tc = TC_W'(lane);
@@ -197,13 +205,8 @@ module cps_buf_voq
     end
   end
 
-  // A broadcast with nothing pending goes last. Its report names this port's own egress, which
-  // none of its TLPs use, so the ordering unit only retires it.
-  logic bcast_drop;
-
-  assign self_bcast = !kill_found && bcast_drop;
+  assign self_bcast = bcast_drop;
   assign self_found = kill_found || bcast_drop;
-  assign kill_list  = self_bcast ? LIST_W'(BCAST_LIST) : list_of(kill_egress, kill_cls, kill_tc);
   assign kill_entry = list_head[kill_list];
   assign kill_good  = self_bcast;
   assign self_pop   = self_found && !acc_valid;
@@ -340,8 +343,21 @@ module cps_buf_voq
     end
 
     assign head_targets = (head_from_enq[BCAST_LIST] ? enq_targets : entry_targets[list_second[BCAST_LIST]]) & up_mask;
-    assign bcast_drop = list_count[BCAST_LIST] != '0 && pending == '0 && entry_stored[list_head[BCAST_LIST]]
-        && kill_ready;
+
+    // A head with no copy pending stays so until it is popped, so its drop can be decided a cycle
+    // ahead. Nothing else pops it while no copy is pending.
+    logic bcast_empty_q;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        bcast_empty_q <= 1'b0;
+      end else begin
+        bcast_empty_q <= list_count[BCAST_LIST] != '0 && pending == '0 && entry_stored[list_head[BCAST_LIST]]
+            && !(bcast_drop && !acc_valid);
+      end
+    end
+
+    assign bcast_drop = bcast_empty_q && kill_ready;
   end else begin : g_no_targets
     assign head_targets = BCAST_TARGETS;
     assign bcast_drop   = 1'b0;

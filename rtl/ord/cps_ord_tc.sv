@@ -286,8 +286,9 @@ module cps_ord_tc
   logic                  pop_hold_q;
 
   // While the buffer holds a self pop, no offer of this VC is made eligible, so the accepts stop
-  // once the grants in flight are answered. An offer keeps its head through the hold. The hold is
-  // registered here, which keeps the input off every path to the outputs.
+  // once the grants in flight are answered. The hold is registered here and clears the
+  // eligibility as the reset does, which keeps it off every path to the outputs and adds no level
+  // after elig_next. Nothing is eligible while load_enable is low, so the clear needs no enable.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pop_hold_q <= 1'b0;
@@ -344,7 +345,7 @@ module cps_ord_tc
         end else begin
           bcast_sel[e][c] = new_bcast;
           entry_sel[e][c] = oldest;
-          elig_next[e][c] = new_valid && !popped[e][c] && !pop_hold_q;
+          elig_next[e][c] = new_valid && !popped[e][c];
         end
       end
     end
@@ -353,10 +354,21 @@ module cps_ord_tc
   // A held offer keeps its head, which is still queued because it was not popped
 
   always_ff @(posedge clk) begin
+    if (!rst_n || pop_hold_q) begin
+      for (int e = 0; e < NUM_EGRESS; e++) begin
+        for (int c = 0; c < NUM_CLS; c++) begin
+          elig_q[e][c] <= 1'b0;
+        end
+      end
+    end else if (load_enable) begin
+      elig_q <= elig_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < NUM_EGRESS; e++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
-          elig_q[e][c]        <= 1'b0;
           stored_q[e][c]      <= 1'b0;
           offer_bcast_q[e][c] <= 1'b0;
           offer_entry_q[e][c] <= '0;
@@ -365,7 +377,6 @@ module cps_ord_tc
     end else if (load_enable) begin
       for (int e = 0; e < NUM_EGRESS; e++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
-          elig_q[e][c]        <= elig_next[e][c];
           offer_bcast_q[e][c] <= bcast_sel[e][c];
           offer_entry_q[e][c] <= entry_sel[e][c];
           stored_q[e][c]      <= bcast_sel[e][c] ? bcast_stored : entry_stored[entry_sel[e][c]];

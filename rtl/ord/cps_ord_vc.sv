@@ -299,8 +299,9 @@ module cps_ord_vc
   end
 
   // While the buffer holds a self pop, no head of this VC is made eligible, so the accepts stop
-  // once the grants in flight are answered. The hold is registered here, which keeps the input
-  // off every path to the outputs.
+  // once the grants in flight are answered. The hold is registered here and clears the
+  // eligibility as the reset does, which keeps it off every path to the outputs and adds no level
+  // after elig_next. Nothing is eligible while load_enable is low, so the clear needs no enable.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       pop_hold_q <= 1'b0;
@@ -310,10 +311,21 @@ module cps_ord_vc
   end
 
   always_ff @(posedge clk) begin
+    if (!rst_n || pop_hold_q) begin
+      for (int e = 0; e < NUM_EGRESS; e++) begin
+        for (int c = 0; c < NUM_CLS; c++) begin
+          elig_q[e][c] <= 1'b0;
+        end
+      end
+    end else if (load_enable) begin
+      elig_q <= elig_next;
+    end
+  end
+
+  always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int e = 0; e < NUM_EGRESS; e++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
-          elig_q[e][c]   <= 1'b0;
           stored_q[e][c] <= 1'b0;
         end
       end
@@ -322,7 +334,6 @@ module cps_ord_vc
       bcast_sel_q <= bcast_next;
       for (int e = 0; e < NUM_EGRESS; e++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
-          elig_q[e][c]   <= elig_next[e][c] && !pop_hold_q;
           stored_q[e][c] <= (c == int'(CLS_P) && bcast_next[e]) ? bcast_stored : head_stored[e][c];
         end
       end
