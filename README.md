@@ -604,7 +604,7 @@ does. The list below also holds what is not built or not run.
   link, 150 cover 305 ns of x4), so they can offer only 83 to 84 % and 71
   to 72 % of their links. Meeting the target under the loop needs more
   advertised data credits than the data stores give under worst-case
-  packing. The lowest egress moves by up to 2 points between seeds over the
+  packing. The lowest egress moves by up to 3 points between seeds over the
   100,000-cycle window, and a spread under one point needs a window several
   times longer, which we left out to keep the run short.
 - `bounded_wait` checks the specified bound at the top. That it fails on a
