@@ -165,21 +165,27 @@ module cps_buf_voq
   end
 
   // KILLED HEAD SELECTION
+  logic [NUM_QUEUES-1:0] kill_aged;
+  logic [NUM_QUEUES-1:0] kill_waiting;  // aged and ready but for the walker
   logic [NUM_QUEUES-1:0] kill_candidate;
   logic                  kill_found;
   logic [    PORT_W-1:0] kill_egress;
   cls_e                  kill_cls;
   logic [      TC_W-1:0] kill_tc;
 
-  // A broadcast with no copy pending goes ahead of every killed head, so that its decision, made a
-  // cycle early from registered state, masks the search and adds no level after it. With nothing
-  // found the search names the broadcast list and egress 0, which is the upstream port's own
-  // egress, the only port with such broadcasts.
+  // The pop of a broadcast with no copy pending is decided a cycle early, and only while no killed
+  // head or flushed request waited in that cycle, so those keep their turn. In its cycle it masks
+  // the search at the first gate and adds no level after it. With nothing found the search names
+  // the broadcast list and egress 0, which is the upstream port's own egress, the only port with
+  // such broadcasts.
   logic bcast_drop;
 
   always_comb begin
     for (int queue = 0; queue < NUM_QUEUES; queue++) begin
-      kill_candidate[queue] = !bcast_drop && list_count[queue] != '0 && kill_age[queue] == KILL_AGE
+      kill_aged[queue] = list_count[queue] != '0 && kill_age[queue] == KILL_AGE;
+      kill_waiting[queue] = kill_aged[queue]
+          && (entry_killed[list_head[queue]] || flush_head[queue] && entry_stored[list_head[queue]]);
+      kill_candidate[queue] = !bcast_drop && kill_aged[queue]
           && (entry_killed[list_head[queue]] ? kill_ready : flush_head[queue] && entry_stored[list_head[queue]]);
     end
   end
@@ -353,7 +359,7 @@ module cps_buf_voq
         bcast_empty_q <= 1'b0;
       end else begin
         bcast_empty_q <= list_count[BCAST_LIST] != '0 && pending == '0 && entry_stored[list_head[BCAST_LIST]]
-            && !(bcast_drop && !acc_valid);
+            && !(bcast_drop && !acc_valid) && kill_waiting == '0;
       end
     end
 
@@ -361,6 +367,9 @@ module cps_buf_voq
   end else begin : g_no_targets
     assign head_targets = BCAST_TARGETS;
     assign bcast_drop   = 1'b0;
+
+    logic unused_waiting;
+    assign unused_waiting = ^kill_waiting;
 
     for (genvar entry = 0; entry < ENTRIES; entry++) begin : g_entry
       assign entry_targets[entry] = '0;
