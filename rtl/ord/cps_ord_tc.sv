@@ -243,7 +243,7 @@ module cps_ord_tc
           end
         end
       end
-      entry_ok[i] = entry_head[i] && entry_queued[i] && !entry_killed[i] && !deq_here[i]
+      entry_ok[i] = entry_head[i] && entry_queued[i] && !entry_killed[i]
           && entry_breached[i] && wait_for[i] == '0 && |(hdr & entry_of[i])
           && entry_desc[i].data_credits <= data && admitted[entry_desc[i].tc];
     end
@@ -273,7 +273,9 @@ module cps_ord_tc
   // Each egress and class offers its oldest eligible TC head, one the guard band has not held where
   // there is one. An offer moves to another head only after a cycle in which it was not eligible,
   // so a grant of the old head still sees that head's descriptor and stored bit when it is
-  // answered a cycle later.
+  // answered a cycle later. A head popped in this cycle may still be picked, since the dequeue
+  // report stays off the search for timing. Its queue is marked popped, so the pick loads as not
+  // eligible and is replaced in the next cycle.
   logic                  offer_bcast_q[NUM_EGRESS][NUM_CLS];
   logic      [IDX_W-1:0] offer_entry_q[NUM_EGRESS][NUM_CLS];
   logic                  elig_q       [NUM_EGRESS][NUM_CLS];
