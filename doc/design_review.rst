@@ -740,3 +740,55 @@ built it with the fixes below.
      - low
      - Built for the upstream port only.
      - ``make lint``, ``make elab``
+
+Review of the self pop timing change
+------------------------------------
+
+The broadcast target change put the pop of a broadcast with no target and
+the pop hold on the worst path of the small build, from the ingress store's
+entry state through the killed head search into the offer of the VC1
+ordering unit. The changed plan decides that pop a cycle ahead from
+registered state and lets it mask the search, names the popped list in the
+search itself, and clears the held eligibility in the ordering units as the
+reset does. One reviewer who had no part in it checked it against the
+requirements, and we built it with the fix below.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 5 40 8 30 17
+
+   * - id
+     - failing case
+     - severity
+     - fix
+     - covered by
+   * - R-D1
+     - With the drop ahead of every killed head, a killed head on port 0's
+       VC0 waits behind accepts until the hold rises. A port goes down and
+       leaves the broadcast head and several behind it with no target.
+       Each drop takes the first free cycle and the walker after it, so the
+       killed head waits for every one of them, past the hold's bound, and
+       with broadcasts arriving it waits without a bound.
+     - medium
+     - Fixed. The drop is registered only when no killed head or flushed
+       request waited in the cycle before. It can take only the cycle in
+       which such a head first becomes a candidate, so that head waits for
+       at most one broadcast's walk.
+     - ``unit.buf``, ``bcast_drop_kill``
+   * - R-D2
+     - The plan said that a killed head meeting a drop waits one more cycle.
+       It also waits for the walker to free the broadcast's cells, so a
+       credit return timed from that claim would be early.
+     - low
+     - The microarchitecture notes give the wait as one broadcast's walk.
+       The interface specification gives no cycle for a credit return, so
+       it is unchanged.
+     - ``unit.buf``
+   * - R-D3
+     - A synchronous reset while a broadcast with no target is droppable
+       would leave the registered decision set, so an empty list would be
+       popped after the reset and its cells freed twice.
+     - low
+     - No change. The decision register is reset with the lists. The
+       plan as reviewed did not show its reset.
+     - ``unit.buf``

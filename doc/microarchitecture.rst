@@ -218,10 +218,18 @@ links, descriptors and VOQ next links in flops.
   and names the port's own egress, which none of its TLPs use, so the
   ordering unit only retires the broadcast. The broadcast was still linked,
   so a PME_Turn_Off is seen as usual.
+- The drop is decided a cycle ahead in a register, because its head stays
+  without a pending copy until it is popped. The register is set only when
+  no killed head or flushed request waited in the cycle before. In its
+  cycle the drop masks every killed head candidate, so the search and the
+  list head read after it carry no term of the drop. A killed head that
+  becomes a candidate in that cycle therefore waits for one broadcast's walk
+  and a flushed request for one cycle. The search names the popped list
+  directly, and the broadcast list when nothing is found.
 - A self pop (killed head, flushed request or empty broadcast) that has
   waited ``POP_WAIT`` (8) cycles in a row behind accepted pops raises
   ``pop_hold`` of its VC on ``cps_voq_if``. ``cps_ord`` registers it and then
-  loads no eligibility for that VC, so the last accept arrives two cycles
+  clears the eligibility of that VC, so the last accept arrives two cycles
   after the rise and the self pop goes at the latest in the fourth cycle of
   the hold. The hold falls after the self pop. The checker asserts the rise
   and the bound.
@@ -390,7 +398,8 @@ at the end of this section.
   last pending copy or ``deq_killed``. The second is the buffer's self pop of
   a broadcast with no target, reported on the port's own egress.
 - While ``pop_hold`` of a VC is high, registered inside the unit, the
-  eligibility of that VC loads as zero. An offer on VC1 keeps its entry
+  eligibility of that VC is cleared as by the reset, so the hold adds no
+  gate after the eligibility logic. An offer on VC1 keeps its entry
   through the hold. The checkers assert that nothing is eligible in the
   cycle after a held one.
 - A head is eligible when it is valid and not killed, ordering allows it,
@@ -442,13 +451,19 @@ the entries themselves.
 - Broadcasts keep the VC0 scheme, with the stamp and reached bit per entry.
   A copy waits while a posted TC head of its egress, of any TC, is older
   than the broadcast.
-- Eligibility per entry: the entry heads its TC queue, is not killed or
-  popped in this cycle, its order and broadcast bits allow it, the credits of
-  its (egress, class) fit and the egress's schedule
-  admits its TC from this ingress now (``cps_admit_if.admit``).
+- Eligibility per entry: the entry heads its TC queue, is not killed, its
+  order and broadcast bits allow it, the credits of its (egress, class) fit
+  and the egress's schedule admits its TC from this ingress now
+  (``cps_admit_if.admit``).
 - Offer. Each (egress, class) offers the oldest eligible entry, preferring
   those that the guard band has not held. The offer, its descriptor and its
   stored bit are registered together with the eligibility.
+- The dequeue report stays out of the search for the oldest entry, because
+  it arrives late in the cycle from the accept or the buffer's self pop. A
+  pop marks its (egress, class) as popped, which loads that offer as not
+  eligible, so an entry popped in the cycle may be registered as the offer
+  but never as an eligible one, and the next entry follows a cycle later as
+  before.
 - An eligible offer changes to another entry only through a cycle in which
   it is not eligible: in the cycle in which the choice moves without a pop,
   the old entry stays registered with its eligibility cleared, and the new
