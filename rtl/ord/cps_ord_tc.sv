@@ -340,10 +340,13 @@ module cps_ord_tc
 
         changed = new_bcast != offer_bcast_q[e][c] || (!new_bcast && oldest != offer_entry_q[e][c]);
 
-        if (elig_q[e][c] && !popped[e][c] && changed) begin
+        // A pop of another TC queue of this egress and class must not move an eligible offer,
+        // since a grant of it may be answered in the next cycle. So an eligible offer always
+        // stays one more cycle, eligible only while nothing changed.
+        if (elig_q[e][c]) begin
           bcast_sel[e][c] = offer_bcast_q[e][c];
           entry_sel[e][c] = offer_entry_q[e][c];
-          elig_next[e][c] = 1'b0;
+          elig_next[e][c] = new_valid && !popped[e][c] && !changed;
         end else begin
           bcast_sel[e][c] = new_bcast;
           entry_sel[e][c] = oldest;

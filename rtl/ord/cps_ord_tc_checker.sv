@@ -286,11 +286,16 @@ module cps_ord_tc_checker
           || cand_desc[e][c] == entry_desc[offer_entry[e][c]])
       else $error("egress %0d class %0d offers a descriptor other than its head's", e, c);
 
-      // An eligible offer moves to another head only after a cycle in which it was not eligible
+      // An eligible offer stays for one more cycle, whatever was popped, and moves to another head
+      // only after a cycle in which it was not eligible
       a_offer_changes_masked :
-      assert property (@(posedge clk) !check_on || !(elig_q && !popped_q)
+      assert property (@(posedge clk) !check_on || !elig_q
           || offer_bcast[e][c] == bcast_q && (bcast_q || offer_entry[e][c] == entry_q))
-      else $error("egress %0d class %0d changed an eligible offer without a pop", e, c);
+      else $error("egress %0d class %0d changed an eligible offer", e, c);
+
+      a_popped_not_eligible :
+      assert property (@(posedge clk) !check_on || !(popped_q && elig[e][c]))
+      else $error("egress %0d class %0d eligible in the cycle after a pop of its queues", e, c);
     end
   end
 

@@ -108,13 +108,13 @@ module tb;
   int gnt_dcrd[NUM_EGRESS];
   int gnt_tc[NUM_EGRESS];
 
-  // OFFERS OF LAST CYCLE, to check that an offer changes only after a cycle without eligibility
+  // OFFERS OF LAST CYCLE, to check that an eligible offer keeps its descriptor in the next cycle
   bit deq_shown[3][NUM_EGRESS][NUM_CLS];  // VC1 pops driven in the last three cycles
   logic [NUM_TC-1:0] admit_hist[3][NUM_PORTS];
   bit offer_elig[NUM_EGRESS][NUM_CLS];
   cps_desc_t offer_desc[NUM_EGRESS][NUM_CLS];
   bit offer_popped[NUM_EGRESS][NUM_CLS];  // its queue was popped in that cycle
-  int offer_changes = 0;
+  int offer_pops = 0;  // eligible offers whose egress and class were popped
   int vc1_dispatch[NUM_TC];
 
   // STIMULUS CONTROL
@@ -404,18 +404,19 @@ module tb;
         voq.pop_hold[v] <= hold_drive[v];
       end
 
-      // VC1 OFFERS: one that was eligible changes only after its queue was popped, since the
-      // unit holds it ineligible for a cycle first
+      // VC1 OFFERS: one that was eligible stays in the next cycle, also over a pop of any queue of
+      // its egress and class, since a grant of it may be answered in that cycle
       for (int h = 2; h > 0; h--) deq_shown[h] = deq_shown[h-1];
       deq_shown[0] = '{default: '0};
       for (int h = 2; h > 0; h--) admit_hist[h] = admit_hist[h-1];
       admit_hist[0] = admit_tc;
       for (int e = 0; e < NUM_EGRESS; e++) begin
         for (int c = 0; c < NUM_CLS; c++) begin
-          if (offer_elig[e][c] && cand.desc[e][1][c] != offer_desc[e][c]) begin
-            offer_changes++;
-            if (!deq_shown[2][e][c]) begin
-              fail($sformatf("egress %0d class %0d: the VC1 offer changed without a pop while eligible", e, c));
+          if (offer_elig[e][c]) begin
+            if (deq_shown[2][e][c]) offer_pops++;
+            // a broadcast head that left with this copy is followed by the next one in place
+            if (cand.desc[e][1][c] != offer_desc[e][c] && !(offer_desc[e][c].bcast && deq_shown[2][e][c])) begin
+              fail($sformatf("egress %0d class %0d: the VC1 offer changed in the cycle after it was eligible", e, c));
             end
           end
           if (cand.elig[e][1][c] && e < NUM_PORTS) begin
@@ -1184,12 +1185,12 @@ module tb;
     wrap_case(1, 5 * HEAD_ENTRIES_VC0);
 
     $display(
-        "sent %0d, killed pops %0d, broadcast copies %0d, IDO passes %0d, RO passes %0d, held heads %0d, TC passes %0d, VC1 offer changes %0d",
-        sent, killed_pops, bcast_copies, ido_passes, ro_passes, held_checks, tc_passes, offer_changes);
+        "sent %0d, killed pops %0d, broadcast copies %0d, IDO passes %0d, RO passes %0d, held heads %0d, TC passes %0d, VC1 offers over a pop %0d",
+        sent, killed_pops, bcast_copies, ido_passes, ro_passes, held_checks, tc_passes, offer_pops);
     $display("broadcasts with some targets %0d, popped with none %0d, cycles checked under a hold %0d", partial_bcasts,
              bcast_drops, hold_checks);
     if (bcast_copies == 0 || killed_pops == 0 || ido_passes == 0 || ro_passes == 0 || held_checks == 0
-        || tc_passes == 0 || offer_changes == 0 || partial_bcasts == 0 || bcast_drops == 0 || hold_checks == 0) begin
+        || tc_passes == 0 || offer_pops == 0 || partial_bcasts == 0 || bcast_drops == 0 || hold_checks == 0) begin
       fail("a case was never exercised");
     end
     if (errors == 0) $display("1 passed, 0 failed");
