@@ -98,6 +98,9 @@ module cps_buf_checker
     input logic                  enq_valid,
     input logic [    LIST_W-1:0] enq_list,
     input logic [    LIST_W-1:0] acc_list,
+    input logic [    LIST_W-1:0] pop_list,
+    input logic                  pop_list_valid,
+    input logic [(1<<LIST_W)-1:0] pop_sel,
     input logic                  pop_deep,
     input logic [   ENTRY_W-1:0] pop_second,
     input logic [   ENTRY_W-1:0] pop_link,
@@ -638,6 +641,12 @@ module cps_buf_checker
   a_acc_list_in_range :
   assert property (@(posedge clk) disable iff (!rst_n || !reset_seen) acc_valid |-> int'(acc_list) < NUM_LISTS)
   else $error("accept names list %0d of %0d", acc_list, NUM_LISTS);
+
+  // The one-hot select of a pop names the same list as its index
+  a_pop_select :
+  assert property (@(posedge clk) disable iff (!rst_n || !reset_seen)
+      pop_list_valid |-> pop_sel == (1 << LIST_W)'(1) << pop_list)
+  else $error("cps_buf: pop selects lists %b for list %0d", $sampled(pop_sel), $sampled(pop_list));
 
   // The entry kept behind a popped head is the one its link names
   a_second_is_link :

@@ -126,6 +126,8 @@ module cps_buf_voq
   logic [   ENTRY_W-1:0] next_entry     [   ENTRIES];
   logic [           1:0] kill_age       [NUM_QUEUES];
   logic [NUM_EGRESS-1:0] pending;
+  logic [LIST_SLOTS-1:0] head_from_enq;
+  logic [LIST_SLOTS-1:0] head_from_second;
 
   // ENQUEUE AND POP SELECTION
   logic [    LIST_W-1:0] enq_list;
@@ -141,14 +143,55 @@ module cps_buf_voq
   logic                  self_pop;
 
   assign enq_list = enq_desc.bcast ? LIST_W'(BCAST_LIST) : list_of(enq_desc.egress, enq_desc.cls, enq_desc.tc);
-  assign acc_list = acc_bcast ? LIST_W'(BCAST_LIST) : list_of(acc_egress, acc_cls, acc_tc);
   assign pending_after = pending & ~(NUM_EGRESS'(1) << acc_egress);
   assign bcast_last = acc_bcast && pending_after == '0;
   assign pop_list_valid = (acc_valid && (!acc_bcast || bcast_last)) || self_pop;
+
+  // The index of the popped list is kept for the checker only
+  assign acc_list = acc_bcast ? LIST_W'(BCAST_LIST) : list_of(acc_egress, acc_cls, acc_tc);
   assign pop_list = acc_valid ? acc_list : kill_list;
+
+  // POPPED LIST
+  // The accept arrives late, so each list matches its egress, class and TC directly and the list
+  // state is read through one-hot selects, with no list index computed on the way.
+  logic [LIST_SLOTS-1:0] acc_sel;
+  logic [LIST_SLOTS-1:0] pop_sel;
+  logic [   ENTRY_W-1:0] acc_head;
+  logic [   ENTRY_W-1:0] pop_head;
+  logic                  pop_from_second;
+
+  always_comb begin
+    acc_sel = '0;
+    acc_sel[BCAST_LIST] = acc_bcast;
+    for (int egress = 0; egress < NUM_EGRESS; egress++) begin
+      for (int cls = 0; cls < NUM_CLS; cls++) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          acc_sel[(egress*NUM_CLS+cls)*LANES+lane] = !acc_bcast && acc_egress == PORT_W'(egress)
+              && acc_cls == cls_e'(cls) && (LANES == 1 || acc_tc == TC_W'(lane));
+        end
+      end
+    end
+
+    for (int list = 0; list < LIST_SLOTS; list++) begin
+      pop_sel[list] = acc_valid ? acc_sel[list] : kill_list == LIST_W'(list);
+    end
+  end
+
   // Each list keeps the entry behind its head in a register, so a pop reads
   // only the link after it on the way.
-  assign desc_read_entry = list_second[pop_list];
+  always_comb begin
+    acc_head = '0;
+    pop_head = '0;
+    desc_read_entry = '0;
+    pop_from_second = 1'b0;
+    for (int list = 0; list < LIST_SLOTS; list++) begin
+      acc_head |= {ENTRY_W{acc_sel[list]}} & list_head[list];
+      pop_head |= {ENTRY_W{pop_sel[list]}} & list_head[list];
+      desc_read_entry |= {ENTRY_W{pop_sel[list]}} & list_second[list];
+      pop_from_second |= pop_sel[list] && head_from_second[list] && list != BCAST_LIST;
+    end
+  end
+
   assign second_after = next_entry[desc_read_entry];
 
   // FLUSHED REQUESTS
@@ -240,13 +283,11 @@ module cps_buf_voq
   always_comb begin
     for (int list = 0; list < LIST_SLOTS; list++) begin
       enq_here[list] = enq_valid && enq_list == LIST_W'(list);
-      pop_here[list] = pop_list_valid && pop_list == LIST_W'(list);
+      pop_here[list] = pop_list_valid && pop_sel[list];
     end
   end
 
   // A list's head is loaded from the enqueue into an empty or emptying list, or from the entry behind it
-  logic [LIST_SLOTS-1:0] head_from_enq;
-  logic [LIST_SLOTS-1:0] head_from_second;
 
   always_comb begin
     for (int list = 0; list < LIST_SLOTS; list++) begin
@@ -386,7 +427,7 @@ module cps_buf_voq
 
   // POP INTO THE STREAM
   assign pop_valid   = acc_valid;
-  assign pop_entry   = list_head[acc_list];
+  assign pop_entry   = acc_head;
   assign pop_release = !acc_bcast || bcast_last;
 
   // DESCRIPTORS
@@ -416,8 +457,14 @@ module cps_buf_voq
       end
     end
 
-    assign pop_desc = list_desc[acc_list];
-    assign pop_desc_par = list_desc_par[acc_list];
+    always_comb begin
+      pop_desc = '0;
+      pop_desc_par = 1'b0;
+      for (int list = 0; list < LIST_SLOTS; list++) begin
+        pop_desc |= {$bits(cps_desc_t){acc_sel[list]}} & list_desc[list];
+        pop_desc_par |= acc_sel[list] && list_desc_par[list];
+      end
+    end
     assign bcast_desc = list_desc[BCAST_LIST];
 
     for (genvar egress = 0; egress < NUM_EGRESS; egress++) begin : g_egress
@@ -498,10 +545,9 @@ module cps_buf_voq
       for (int entry = 0; entry < ENTRIES; entry++) begin
         if (enq_valid && enq_entry == ENTRY_W'(entry)) begin
           entry_head_q[entry] <= head_from_enq[enq_list] && enq_list != LIST_W'(BCAST_LIST);
-        end else if (pop_list_valid && pop_list != LIST_W'(BCAST_LIST) && head_from_second[pop_list]
-                     && desc_read_entry == ENTRY_W'(entry)) begin
+        end else if (pop_list_valid && pop_from_second && desc_read_entry == ENTRY_W'(entry)) begin
           entry_head_q[entry] <= 1'b1;
-        end else if (pop_list_valid && list_head[pop_list] == ENTRY_W'(entry)) begin
+        end else if (pop_list_valid && pop_head == ENTRY_W'(entry)) begin
           entry_head_q[entry] <= 1'b0;
         end
       end
@@ -517,7 +563,7 @@ module cps_buf_voq
 
   // DEQUEUE REPORT
   assign deq_valid = acc_valid || self_pop;
-  assign deq_entry = acc_valid ? list_head[acc_list] : kill_entry;
+  assign deq_entry = acc_valid ? acc_head : kill_entry;
   assign deq_egress = acc_valid ? acc_egress : kill_egress;
   assign deq_cls = acc_valid ? acc_cls : kill_cls;
   assign deq_tc = LANES == 1 ? '0 : acc_valid ? acc_tc : kill_tc;
