@@ -750,8 +750,11 @@ entry state through the killed head search into the offer of the VC1
 ordering unit. The changed plan decides that pop a cycle ahead from
 registered state and lets it mask the search, names the popped list in the
 search itself, and clears the held eligibility in the ordering units as the
-reset does. One reviewer who had no part in it checked it against the
-requirements, and we built it with the fix below.
+reset does. A second change keeps the dequeue report out of the VC1
+ordering unit's search for the oldest eligible TC head. Each change was
+checked against the requirements by one reviewer who had no part in it,
+and we built them with the fixes below (R-D1 to R-D3 for the first, R-D4
+to R-D6 for the second).
 
 .. list-table::
    :header-rows: 1
@@ -792,3 +795,29 @@ requirements, and we built it with the fix below.
      - No change. The decision register is reset with the lists. The
        plan as reviewed did not show its reset.
      - ``unit.buf``
+   * - R-D4
+     - On VC1, X is the eligible offer of egress 1's non-posted class and
+       is granted. In the same cycle the buffer pops a killed head of
+       another TC queue of that class, and an older entry Y becomes ready.
+       The pop moved the offer to Y at once, so the accept of X in the next
+       cycle read Y's stored bit. This was so before the change as well.
+     - medium
+     - Fixed. An eligible offer stays for the cycle after it was eligible
+       whatever was popped, and a pop still clears its eligibility. The
+       checker asserts both.
+     - ``unit.ord``
+   * - R-D5
+     - A killed or flushed head that is the eligible offer is granted and
+       popped by the buffer itself in the same cycle, so its accept would
+       pop a freed entry.
+     - low
+     - No change. A killed head or flushed request is popped only after it
+       has shown killed for two cycles, which the offer has seen, so no
+       grant of it can still be answered.
+     - ``unit.buf``
+   * - R-D6
+     - A guard band refusal marks an entry that is popped in the same
+       cycle, and the mark stays on the freed entry.
+     - low
+     - No change. The mark is cleared when the entry is queued again.
+     - No test of its own. ``unit.ord`` refuses and reuses entries.

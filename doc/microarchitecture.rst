@@ -235,7 +235,10 @@ links, descriptors and VOQ next links in flops.
   and the bound.
 - Dequeue happens in the cycle of the accept on ``cps_accept_if`` (the
   crossbar's answer to a grant). The popped TLP joins the stream of its VC.
-  ``cps_voq_if.deq_*`` reports every pop in the same cycle.
+  ``cps_voq_if.deq_*`` reports every pop in the same cycle. Each queue
+  matches the accept's egress, class and TC itself, and the list state is
+  read through that one-hot select, so no list index is computed from the
+  late accept.
 - Each queue keeps the entry behind its head in a register, so that a pop
   reads the next head's descriptor straight away and only the link after
   it on the way. An enqueue to a queue of one entry, or of two with a pop in
@@ -465,9 +468,11 @@ the entries themselves.
   but never as an eligible one, and the next entry follows a cycle later as
   before.
 - An eligible offer changes to another entry only through a cycle in which
-  it is not eligible: in the cycle in which the choice moves without a pop,
-  the old entry stays registered with its eligibility cleared, and the new
-  entry follows a cycle later. A grant of the old entry is answered in the
+  it is not eligible. In the cycle in which the choice moves, or any queue
+  of its (egress, class) is popped, the old entry stays registered with its
+  eligibility cleared, and the new entry follows a cycle later. A self pop
+  of another TC queue therefore never moves an offer whose grant is about
+  to be answered. A grant of the old entry is answered in the
   cycle after it is made, and ``cps_tas_egress`` and ``cps_top`` read the
   candidate's stored bit in that cycle, so they always read the granted
   entry's.
