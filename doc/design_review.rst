@@ -777,7 +777,8 @@ to R-D6 for the second).
        request waited in the cycle before. It can take only the cycle in
        which such a head first becomes a candidate, so that head waits for
        at most one broadcast's walk.
-     - ``unit.buf``, ``bcast_drop_kill``
+     - No test of its own yet. The checker bounds the wait under the pop
+       hold in every test.
    * - R-D2
      - The plan said that a killed head meeting a drop waits one more cycle.
        It also waits for the walker to free the broadcast's cells, so a
@@ -786,7 +787,7 @@ to R-D6 for the second).
      - The microarchitecture notes give the wait as one broadcast's walk.
        The interface specification gives no cycle for a credit return, so
        it is unchanged.
-     - ``unit.buf``
+     - No test of its own yet.
    * - R-D3
      - A synchronous reset while a broadcast with no target is droppable
        would leave the registered decision set, so an empty list would be
@@ -794,7 +795,7 @@ to R-D6 for the second).
      - low
      - No change. The decision register is reset with the lists. The
        plan as reviewed did not show its reset.
-     - ``unit.buf``
+     - No test of its own yet.
    * - R-D4
      - On VC1, X is the eligible offer of egress 1's non-posted class and
        is granted. In the same cycle the buffer pops a killed head of

@@ -78,7 +78,7 @@ sign-off figures, each listed with its best figure under Known issues:
 
 | figure | target | best figure | make target |
 | --- | --- | --- | --- |
-| clock at the slow corner | 533 MHz (1875 ps) | -676.5 ps worst setup slack, small build (OpenSTA); -1238 ps in the synthesis report of the large build's worst unit | `make synth-check`, `make synth` |
+| clock at the slow corner | 533 MHz (1875 ps) | -183.6 ps worst setup slack, small build (OpenSTA); -1238 ps in the synthesis report of the large build's worst unit, on earlier RTL | `make synth-check`, `make synth` |
 | unit layouts | no negative setup slack at either corner | every unit misses at the slow corner, by 20.2 to 699.8 ps in the small build and 114.5 to 1039.9 ps in the large one | `make pnr` |
 | throughput, full random VC0 load, 600 ns credit loop | at least 90 % at the lowest egress | 81.8 % large, 70.5 % small | `make test` (test `throughput`) |
 | line and branch coverage, large build | 90 % each | 91.5 % of lines, 89.0 % of branches | `make coverage` |
@@ -203,13 +203,13 @@ alone as in the layout flow (see Layout) in at most 1.2 GB.
 
 | figure | make target | small |
 | --- | --- | --- |
-| worst setup slack, synthesis report | `make synth` | -1324.5 ps |
-| worst setup slack, synthesis layout estimate | `make synth` | -898 ps |
-| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -676.5 ps |
-| worst hold slack, OpenSTA on the same netlist | `make synth-check` | 9.8 ps |
-| cells | `make synth` | 749,800 |
-| registers | `make synth` | 142,312 |
-| area | `make synth` | 130,722 um² |
+| worst setup slack, synthesis report | `make synth` | -603.5 ps |
+| worst setup slack, synthesis layout estimate | `make synth` | -389 ps |
+| worst setup slack, OpenSTA on the same netlist | `make synth-check` | -183.6 ps |
+| worst hold slack, OpenSTA on the same netlist | `make synth-check` | 8.1 ps |
+| cells | `make synth` | 748,020 |
+| registers | `make synth` | 142,146 |
+| area | `make synth` | 130,594 um² |
 | macros | `make synth` | 4 fakeram7_256x256, 4 fakeram7_256x32, 4 fakeram7_64x256, 4 fakeram7_64x28, 36 fakeregfile_64x64 |
 
 ### Units of the small build
@@ -272,23 +272,22 @@ fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28,
 The ten register groups below have the worst setup slack in the synthesis
 report (`make synth BUILD=small`, one path for each group, gathered over
 the port instances). OpenSTA puts the worst path of the same netlist at
--676.5 ps, from the entry status of port 0's VC1 store into the descriptor
-register of port 0's VC1 ordering unit (`make synth-check BUILD=small`).
+-183.6 ps (`make synth-check BUILD=small`).
 The synthesis report keeps the local scheduler (`u_local_tas`) apart from
 the egress schedulers (`g_sched[]`).
 
 | slack | from | to |
 | --- | --- | --- |
-| -1324.5 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_ord.u_vc1.desc_q` |
-| -1250.4 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_ord.u_vc1.stored_q` |
-| -1131.9 ps | `u_local_tas.gnt.gnt_valid` | `g_port[].u_ord.u_vc1.stored_q` |
-| -1116.3 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_ord.u_vc1.offer_entry_q` |
-| -1115.2 ps | `u_local_tas.gnt.gnt_valid` | `g_port[].u_ord.u_vc1.desc_q` |
-| -1036.0 ps | `u_xbar.g_stream[].u_stream.track_valid` | `g_port[].u_buf.g_vc[].u_vc.u_stream.slot_fetched` |
-| -1024.6 ps | `u_local_tas.gnt.gnt_src` | `g_port[].u_buf.g_vc[].u_vc.u_stream.fetch_beat` |
-| -1017.3 ps | `u_local_tas.gnt.gnt_src` | `g_port[].u_buf.g_vc[].u_vc.u_stream.slot_fetched` |
-| -1015.0 ps | `u_xbar.g_stream[].u_stream.track_valid` | `g_port[].u_buf.g_vc[].u_vc.u_stream.fetch_beat` |
-| -1014.6 ps | `g_sched[].u_tas.u_tas.gnt.gnt_src` | `g_port[].u_buf.g_vc[].u_vc.u_stream.slot_fetched` |
+| -603.5 ps | `g_sched[].u_tas.u_tas.gnt.gnt_beats` | `g_sched[].u_tas.u_tas.gnt.gnt_stored` |
+| -580.9 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_buf.g_vc[].u_vc.u_store.walk_cell` |
+| -579.7 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_buf.g_vc[].u_vc.u_store.walk_credits` |
+| -574.9 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_buf.g_vc[].u_vc.u_voq.list_second` |
+| -555.8 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_buf.g_vc[].u_vc.u_store.walk_left` |
+| -553.5 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_status` | `g_port[].u_ord.u_vc1.wait_for` |
+| -550.7 ps | `u_xbar.g_stream[].u_stream.track_age` | `g_port[].u_buf.g_vc[].u_vc.u_stream.slot_fetched` |
+| -546.8 ps | `g_port[].u_buf.g_vc[].u_vc.u_store.entry_ended` | `g_port[].u_buf.g_vc[].u_vc.u_voq.list_second` |
+| -539.0 ps | `g_sched[].u_tas.u_tas.gnt.gnt_src` | `g_port[].u_buf.g_vc[].u_vc.u_stream.slot_fetched` |
+| -531.3 ps | `u_xbar.g_stream[].u_stream.track_age` | `g_port[].u_buf.g_vc[].u_vc.u_stream.tag_beat` |
 
 ### Clock gates
 
@@ -433,16 +432,18 @@ of paths from inputs to outputs given apart from that of all other paths
 ("none" where a unit has no such path). The equivalence column is the
 verdict of `make equivalence` on the routed netlist. Cells count the
 standard cells without fillers and taps, hold buffers included. `cps_buf`
-and `cps_xbar` were laid out whole. `cps_buf` and `cps_ord` of both builds
-were laid out again after the change of their interface for broadcast
-targets, and the RTL of the other units has not changed since their
-layouts.
+and `cps_xbar` were laid out whole. `cps_buf` and `cps_ord` of the small
+build were laid out again on the RTL of this tree. The large `cps_buf` and
+`cps_ord` rows, and their rows in Units of the large build, are of the RTL
+before the changes to the self pops, the VC1 offer and the accept select,
+and were not run again. The RTL of the other units has not changed since
+their layouts.
 
 | build | unit | layout check | WC setup / hold WNS (ps) | BC setup / hold WNS (ps) | WC setup WNS, inputs to outputs / other paths (ps) | BC setup WNS, inputs to outputs / other paths (ps) | DRC | unrouted | cells (layout) | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
-| small | `cps_buf` | setup -653.3 ps at WC, setup -353.8 ps at BC | -653.3 / 44.0 | -353.8 / 2.6 | -653.3 / -565.8 | -353.8 / 150.0 | 0 | 0 | 134,449 | equivalent |
+| small | `cps_buf` | setup -638.4 ps at WC, setup -346.7 ps at BC | -638.4 / 36.8 | -346.7 / 3.0 | -638.4 / -560.0 | -346.7 / 130.9 | 0 | 0 | 132,346 | equivalent |
 | small | `cps_cfg` | setup -316.6 ps at WC, setup -186.2 ps at BC | -316.6 / 48.1 | -186.2 / 13.5 | -316.6 / 12.1 | -186.2 / 442.3 | 0 | 0 | 44,899 | equivalent |
-| small | `cps_ord` | setup -447.6 ps at WC | -447.6 / 36.2 | 224.3 / 14.2 | none / -447.6 | none / 224.3 | 0 | 0 | 56,612 | equivalent |
+| small | `cps_ord` | setup -330.4 ps at WC | -330.4 / 29.1 | 272.3 / 12.1 | none / -330.4 | none / 272.3 | 0 | 0 | 54,684 | equivalent |
 | small | `cps_pm` | setup -300.2 ps at WC, setup -175.4 ps at BC | -300.2 / 45.3 | -175.4 / 16.7 | -300.2 / 18.8 | -175.4 / 460.3 | 0 | 0 | 7,467 | equivalent |
 | small | `cps_rst` | setup -143.2 ps at WC, setup -94.0 ps at BC | -143.2 / 46.9 | -94.0 / 19.0 | -143.2 / 569.5 | -94.0 / 737.7 | 0 | 0 | 218 | equivalent |
 | small | `cps_rx` | setup -83.6 ps at WC | -83.6 / 42.2 | 41.0 / 15.7 | -55.2 / -83.6 | 41.0 / 421.8 | 0 | 0 | 11,819 | equivalent |
@@ -496,7 +497,7 @@ state to the VOQ dequeue outputs (-796.0 ps), both to outputs that face
 other units.
 
 `make netlist-test BUILD=small` on the `make synth BUILD=small` netlist of
-this tree (749,800 cells) passed `smoke` and `reset`, in which every control
+this tree (748,020 cells) passed `smoke` and `reset`, in which every control
 output is known in each of the 64 cycles after a reset from unknown register
 and memory contents. The netlist runs the testbench without its cover
 points, which sample inner RTL signals that a flat netlist does not have.
@@ -510,12 +511,12 @@ are listed by build in `dv/tests/cases/known_issues.list` (see the test
 plan), and do not fail their make targets, while a listed entry that passes
 does. The list below also holds what is not built or not run.
 
-- Timing: the small build misses 533 MHz at the slow corner by 1324.5 ps
-  in the synthesis report, 898 ps in its layout estimate and 676.5 ps in
+- Timing: the small build misses 533 MHz at the slow corner by 603.5 ps
+  in the synthesis report, 389 ps in its layout estimate and 183.6 ps in
   OpenSTA (figures and paths in Synthesis and layout). The worst paths run
-  from the ingress store's entry status, and from the local scheduler's
-  grant, into the registered offer of the VC1 ordering unit, and from the
-  crossbar stream's state and the grants into the ingress buffer's fetch.
+  from an egress scheduler's grant into its own stored bit, from the
+  ingress store's entry status into the walker and the VOQ lists, and from
+  the crossbar stream's state and the grants into the ingress buffer's fetch.
   Cutting the stream's wait state from the fetch needs a third queue slot
   in the stream, the buffer and the scheduler's copy of the queue. The
   large build was synthesized by unit only. Its worst unit is `cps_buf`
@@ -563,6 +564,9 @@ does. The list below also holds what is not built or not run.
   VC would end the wait, at twice the VC0 queues and ordering counters. The
   interface specification states the wait and asks for VC1 to be enabled on
   every port that carries TCs mapped to VC1.
+- Review: the cases R-D1 to R-D3 of the design review (broadcasts with no
+  target beside killed heads and resets) have no test of their own yet.
+  The checker's bound on the pop hold runs in every test.
 - Link return: a one-beat request from a port whose link bounces can sit
   in the crossbar's output register behind a parity error report for the
   whole time the port is not reported up, and then reach an egress buffer
@@ -624,7 +628,7 @@ does. The list below also holds what is not built or not run.
 - Verilator: `make coverage` ran every top-level and unit test of both
   builds under Verilator (small at seed 1, large at seed 11), and every run
   of this tree passes but `throughput`. On the tree before the broadcast
-  target change, lines and branches reached 91.7 % and 91.1 % in the small
+  target change (this tree's coverage was not measured), lines and branches reached 91.7 % and 91.1 % in the small
   build, and 91.5 % and 89.0 % in the large one, whose
   branch coverage misses the 90 % target. The cover point `egress_full` is
   hit in neither build, so no test fills an egress buffer to its limit, and
