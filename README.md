@@ -78,7 +78,7 @@ sign-off figures, each listed with its best figure under Known issues:
 
 | figure | target | best figure | make target |
 | --- | --- | --- | --- |
-| clock at the slow corner | 533 MHz (1875 ps) | -183.6 ps worst setup slack, small build (OpenSTA); -1238 ps in the synthesis report of the large build's worst unit, on earlier RTL | `make synth-check`, `make synth` |
+| clock at the slow corner | 533 MHz (1875 ps) | -183.6 ps worst setup slack, small build (OpenSTA); -1316 ps in the synthesis report of the large build's worst unit | `make synth-check`, `make synth` |
 | unit layouts | no negative setup slack at either corner | every unit misses at the slow corner, by 20.2 to 699.8 ps in the small build and 114.5 to 1039.9 ps in the large one | `make pnr` |
 | throughput, full random VC0 load, 600 ns credit loop | at least 90 % at the lowest egress | 81.8 % large, 70.5 % small | `make test` (test `throughput`) |
 | line and branch coverage, large build | 90 % each | 91.5 % of lines, 89.0 % of branches | `make coverage` |
@@ -251,8 +251,8 @@ netlists.
 | module (instance) | cells | registers | instances | total cells | total registers | WNS, synthesis report |
 | --- | --- | --- | --- | --- | --- | --- |
 | `cps_rx` (`u_rx`) | 12,370 | 2,028 | 8 | 98,960 | 16,224 | -197 ps |
-| `cps_buf` (`u_buf`) | 120,126 | 22,734 | 8 | 961,008 | 181,872 | -1238 ps |
-| `cps_ord` (`u_ord`) | 67,261 | 6,387 | 8 | 538,088 | 51,096 | -648 ps |
+| `cps_buf` (`u_buf`) | 116,936 | 22,322 | 8 | 935,488 | 178,576 | -1316 ps |
+| `cps_ord` (`u_ord`) | 67,061 | 6,387 | 8 | 536,488 | 51,096 | -673 ps |
 | `cps_tx` (`u_tx`) | 12,890 | 3,078 | 8 | 103,120 | 24,624 | -174 ps |
 | `cps_tas_egress` (`u_tas`) | 26,759 | 2,759 | 8 | 214,072 | 22,072 | -743 ps |
 | `cps_xbar` (`u_xbar`) | 113,705 | 15,397 | 1 | 113,705 | 15,397 | -873 ps |
@@ -261,7 +261,7 @@ netlists.
 | `cps_pm` (`u_pm`) | 9,143 | 1,854 | 1 | 9,143 | 1,854 | -280 ps |
 | `cps_tas_common` (`u_sched_common`) | 17,688 | 1,977 | 1 | 17,688 | 1,977 | -813 ps |
 | `cps_tas` (`u_local_tas`) | 4,273 | 93 | 1 | 4,273 | 93 | -69 ps |
-| sum of the units | | | | 2,105,761 | 325,042 | |
+| sum of the units | | | | 2,078,641 | 321,746 | |
 
 The macros of the units add up to those of a whole large build: 16
 fakeram7_256x256, 24 fakeram7_256x32, 16 fakeram7_64x256, 8 fakeram7_64x28,
@@ -432,12 +432,9 @@ of paths from inputs to outputs given apart from that of all other paths
 ("none" where a unit has no such path). The equivalence column is the
 verdict of `make equivalence` on the routed netlist. Cells count the
 standard cells without fillers and taps, hold buffers included. `cps_buf`
-and `cps_xbar` were laid out whole. `cps_buf` and `cps_ord` of the small
-build were laid out again on the RTL of this tree. The large `cps_buf` and
-`cps_ord` rows, and their rows in Units of the large build, are of the RTL
-before the changes to the self pops, the VC1 offer and the accept select,
-and were not run again. The RTL of the other units has not changed since
-their layouts.
+and `cps_xbar` were laid out whole. `cps_buf` and `cps_ord` of both builds
+were laid out again on the RTL of this tree, and the RTL of the other units
+has not changed since their layouts.
 
 | build | unit | layout check | WC setup / hold WNS (ps) | BC setup / hold WNS (ps) | WC setup WNS, inputs to outputs / other paths (ps) | BC setup WNS, inputs to outputs / other paths (ps) | DRC | unrouted | cells (layout) | equivalence |
 | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- | --- |
@@ -452,9 +449,9 @@ their layouts.
 | small | `cps_tas_egress` | setup -625.7 ps at WC, setup -338.9 ps at BC | -625.7 / 33.2 | -338.9 / 2.4 | -625.7 / -542.1 | -338.9 / 190.3 | 0 | 0 | 50,537 | equivalent |
 | small | `cps_tx` | setup -167.6 ps at WC, setup -108.2 ps at BC | -167.6 / 42.0 | -108.2 / 18.1 | -167.6 / 9.4 | -108.2 / 465.7 | 0 | 0 | 16,838 | equivalent |
 | small | `cps_xbar` | setup -612.8 ps at WC, setup -329.7 ps at BC | -612.8 / 30.9 | -329.7 / 2.8 | -612.8 / -426.7 | -329.7 / 241.1 | 0 | 0 | 60,276 | equivalent |
-| large | `cps_buf` | setup -834.5 ps at WC, setup -443.8 ps at BC | -834.5 / 40.7 | -443.8 / 1.3 | -834.5 / -796.0 | -443.8 / 61.6 | 0 | 0 | 168,552 | equivalent |
+| large | `cps_buf` | setup -730.1 ps at WC, setup -388.8 ps at BC | -730.1 / 30.7 | -388.8 / 2.4 | -730.1 / -694.2 | -388.8 / 102.5 | 0 | 0 | 164,083 | equivalent |
 | large | `cps_cfg` | setup -505.9 ps at WC, setup -272.6 ps at BC | -505.9 / 41.7 | -272.6 / 6.4 | -505.9 / -336.0 | -272.6 / 208.7 | 0 | 0 | 77,309 | equivalent |
-| large | `cps_ord` | setup -544.2 ps at WC | -544.2 / 39.5 | 153.8 / 14.6 | none / -544.2 | none / 153.8 | 0 | 0 | 95,033 | equivalent |
+| large | `cps_ord` | setup -489.4 ps at WC | -489.4 / 37.9 | 175.7 / 11.5 | none / -489.4 | none / 175.7 | 0 | 0 | 94,070 | equivalent |
 | large | `cps_pm` | setup -317.0 ps at WC, setup -185.5 ps at BC | -317.0 / 43.7 | -185.5 / 17.7 | -317.0 / 24.4 | -185.5 / 470.7 | 0 | 0 | 13,721 | equivalent |
 | large | `cps_rst` | setup -145.7 ps at WC, setup -95.0 ps at BC | -145.7 / 11.9 | -95.0 / 5.7 | -145.7 / 606.1 | -95.0 / 754.6 | 0 | 0 | 416 | equivalent |
 | large | `cps_rx` | setup -114.5 ps at WC | -114.5 / 38.1 | 39.6 / 13.9 | -49.3 / -114.5 | 39.6 / 405.9 | 0 | 0 | 19,311 | equivalent |
@@ -473,12 +470,11 @@ misses setup at the slow corner, and most at the fast corner too.
   assembled paths, which were not timed, can tell whether they fit.
 - Among the other paths, most misses start at inputs from other units,
   which now arrive 937.5 ps into the cycle. They are the worst paths of the
-  whole build cut at a unit boundary: the ingress store's entry state into
-  the VOQ dequeue outputs in `cps_buf` (-565.8 ps small, from a register
-  to an output), the scheduler configuration into the
+  whole build cut at a unit boundary: the accept's TC into the stream's
+  fetch in `cps_buf` (-560.0 ps small), the scheduler configuration into the
   guard band in `cps_tas_egress` (-542.1 ps), the grants into the stream's wait
   state in `cps_xbar` (-426.7 ps), the VOQ's TC descriptors into the VC1
-  ordering unit's offer in `cps_ord` (-447.6 ps small, -544.2 ps large),
+  ordering unit's offer in `cps_ord` (-330.4 ps small, -489.4 ps large),
   the bridge windows into route stage 1 in `cps_rx` (-83.6 ps small,
   -114.5 ps large), and the egress credit report into the grant in `cps_tas`
   (-20.2 ps small, -319.6 ps large) and in the large `cps_tas_egress`
@@ -493,7 +489,7 @@ utilizations for the same reason. The large `cps_xbar` and `cps_buf` took
 12 and 5 minutes of layout on two threads. The worst other path of the
 large `cps_xbar` runs from an egress's queue head to a stream's ready
 output, and that of the large `cps_buf` from the ingress store's entry
-state to the VOQ dequeue outputs (-796.0 ps), both to outputs that face
+state to the VOQ dequeue outputs (-694.2 ps), both to outputs that face
 other units.
 
 `make netlist-test BUILD=small` on the `make synth BUILD=small` netlist of
@@ -520,7 +516,7 @@ does. The list below also holds what is not built or not run.
   Cutting the stream's wait state from the fetch needs a third queue slot
   in the stream, the buffer and the scheduler's copy of the queue. The
   large build was synthesized by unit only. Its worst unit is `cps_buf`
-  (-1238 ps in the synthesis report), then `cps_xbar`, `cps_tas_common`,
+  (-1316 ps in the synthesis report), then `cps_xbar`, `cps_tas_common`,
   `cps_tas_egress` and `cps_ord`. The whole large build held 7.2 GB in
   synthesis before mapping and was ended there, to stay within 8 GB.
   OpenSTA was not run on the large units of this tree.
