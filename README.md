@@ -81,7 +81,7 @@ sign-off figures, each listed with its best figure under Known issues:
 | clock at the slow corner | 533 MHz (1875 ps) | -183.6 ps worst setup slack, small build (OpenSTA); -1316 ps in the synthesis report of the large build's worst unit | `make synth-check`, `make synth` |
 | unit layouts | no negative setup slack at either corner | every unit misses at the slow corner, by 20.2 to 699.8 ps in the small build and 114.5 to 1039.9 ps in the large one | `make pnr` |
 | throughput, full random VC0 load, 600 ns credit loop | at least 90 % at the lowest egress | 81.8 % large, 70.5 % small | `make test` (test `throughput`) |
-| line and branch coverage, large build | 90 % each | 91.5 % of lines, 89.0 % of branches | `make coverage` |
+| line and branch coverage, large build | 90 % each | 91.6 % of lines, 88.8 % of branches | `make coverage` |
 
 The known-issues list holds `throughput` in both builds, in the simulator
 and under Verilator, the large build's branch coverage, the cover point
@@ -623,9 +623,8 @@ does. The list below also holds what is not built or not run.
   only when the broadcast has no target, as the buffer does. The credit proof is bounded to 6 cycles.
 - Verilator: `make coverage` ran every top-level and unit test of both
   builds under Verilator (small at seed 1, large at seed 11), and every run
-  of this tree passes but `throughput`. On the tree before the broadcast
-  target change (this tree's coverage was not measured), lines and branches reached 91.7 % and 91.1 % in the small
-  build, and 91.5 % and 89.0 % in the large one, whose
+  of this tree passes but `throughput`. Lines and branches reach 91.9 %
+  and 90.9 % in the small build, and 91.6 % and 88.8 % in the large one, whose
   branch coverage misses the 90 % target. The cover point `egress_full` is
   hit in neither build, so no test fills an egress buffer to its limit, and
   `window_rewrite_in_flight` is hit in the small build only.
