@@ -245,8 +245,10 @@ figure times the eight ports. Port 0 is the upstream port, and the
 downstream ports were not built alone. A unit alone keeps logic that the
 top would remove across its ports, so the totals run above a whole build
 (the last whole large build had 1,691,968 cells and 288,402 registers on
-older RTL). The top's own logic is in no unit. OpenSTA was not run on these
-netlists.
+older RTL). The top's own logic is in no unit. OpenSTA ran only on the
+`cps_buf` and `cps_ord` netlists (`make synth-check BUILD=large UNIT=<module>`),
+at -908.8 ps and -441.9 ps of setup slack, with -15.5 ps and 15.2 ps of
+hold slack.
 
 | module (instance) | cells | registers | instances | total cells | total registers | WNS, synthesis report |
 | --- | --- | --- | --- | --- | --- | --- |
@@ -399,9 +401,9 @@ no wires). `cps_ord` and `cps_tas` have none, and those of `cps_rx` meet.
 | `cps_xbar` | `acc[].*`, `egr[].acc_*`, `gnt[].gnt_acc` | `gnt[].gnt_*` | -514.8 ps |
 | `cps_xbar` | `tx_event_ack` | `tx_event_valid` | -512.4 ps |
 | `cps_xbar` | `strm[].ready` | `src_rst_n`, `egr[].ready` | -434.7 ps |
-| `cps_buf` | `ing.ret_data`, `ing.ret_hdr` | `ing.wr_*`, `ing.end_*`, `strm[].ready` | -609.0 ps |
-| `cps_buf` | `voq.deq_*` | `acc.*` | -580.9 ps |
-| `cps_buf` | `voq.enq_*` | `ing.wr_*`, `ing.end_*` | -425.2 ps |
+| `cps_buf` | `ing.ret_data`, `ing.ret_hdr` | `ing.wr_*`, `ing.end_*`, `strm[].ready` | -526.5 ps |
+| `cps_buf` | `voq.deq_*` | `acc.*` | -533.0 ps |
+| `cps_buf` | `voq.enq_*` | `ing.wr_*`, `ing.end_*` | -413.3 ps |
 
 The credit returns of `cps_buf` (`ing.ret_data` and `ing.ret_hdr`) end in a
 register of the top, so their real room is what the receive slice leaves
@@ -519,7 +521,11 @@ does. The list below also holds what is not built or not run.
   (-1316 ps in the synthesis report), then `cps_xbar`, `cps_tas_common`,
   `cps_tas_egress` and `cps_ord`. The whole large build held 7.2 GB in
   synthesis before mapping and was ended there, to stay within 8 GB.
-  OpenSTA was not run on the large units of this tree.
+  OpenSTA was run on the large `cps_buf` and `cps_ord` only. Before the
+  layout, the large and small `cps_buf` netlists miss hold by 15.5 and
+  22.7 ps in OpenSTA, from an ingress write input into a head-store
+  register file. `make synth-check` does not fail on hold, and the routed
+  layouts meet it.
 - Clock gates: only the receive units (`cps_rx`) are behind clock gates.
   The data registers of the buffer, crossbar and egress load only with
   valid beats, and the ordering unit's credit copies and candidates only
